@@ -1,0 +1,82 @@
+# Sadalsuud-LNK build, lint, test and implementation targets.
+
+BUILD    ?= build
+JOBS     ?= 2
+VERILATOR ?= verilator
+SLANG    ?= slang
+YOSYS    ?= yosys
+BUILDS   := large small
+
+RTL_F    := rtl/sdl.f
+VLT      := rtl/lint/verilator.vlt
+TB_F     := dv/tb.f
+LANE_TB_F := dv/unit/lane/lane_tb.f
+
+TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+            --x-initial unique --x-assign unique -O2 -j $(JOBS) \
+            -CFLAGS -O1 -CFLAGS -fno-var-tracking-assignments
+
+.PHONY: all lint lint-table elab test test-top test-lane model synth clean
+
+all: lint elab test
+
+# LINT
+lint: lint-table
+	@for b in $(BUILDS); do \
+	  echo "verilator -Wall: sdl_codec_$$b"; \
+	  $(VERILATOR) --lint-only -Wall $(VLT) -F $(RTL_F) --top-module sdl_codec_$$b || exit 1; \
+	  echo "slang: sdl_codec_$$b"; \
+	  $(SLANG) -q -F $(RTL_F) --top sdl_codec_$$b || exit 1; \
+	done
+
+lint-table:
+	@python3 rtl/sdl_ctrl_table_gen.py | diff -q - rtl/sdl_ctrl_table.svh \
+	  || (echo "rtl/sdl_ctrl_table.svh does not match its generator"; exit 1)
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for b in $(BUILDS); do \
+	  echo "yosys: sdl_codec_$$b"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "read_slang -F $(RTL_F) --top sdl_codec_$$b; \
+	    hierarchy -check -top sdl_codec_$$b; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    check -assert" || exit 1; \
+	done
+
+# TESTS
+test: test-lane test-top
+
+$(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb.f)
+	@mkdir -p $(BUILD)/tb_small
+	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_small -F $(RTL_F) -F $(TB_F) \
+	  -GBUILD_SMALL=1 --top-module sdl_tb_top -o Vsdl_tb_top > $(BUILD)/tb_small/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/tb_small/build.log; exit 1)
+
+test-top: $(BUILD)/tb_small/Vsdl_tb_top
+	bash dv/run_tests.sh $(BUILD)/tb_small/Vsdl_tb_top dv/tests/cases/small.list $(BUILD)/tb_small
+
+$(BUILD)/tb_lane/Vtb_sdl_lane: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/*)
+	@mkdir -p $(BUILD)/tb_lane
+	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_lane -F $(RTL_F) -F $(LANE_TB_F) \
+	  --top-module tb_sdl_lane -o Vtb_sdl_lane > $(BUILD)/tb_lane/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/tb_lane/build.log; exit 1)
+
+test-lane: $(BUILD)/tb_lane/Vtb_sdl_lane
+	$(BUILD)/tb_lane/Vtb_sdl_lane +SEED=1 | tee $(BUILD)/tb_lane/run.log
+	@grep -q "^0 failed\|, 0 failed" $(BUILD)/tb_lane/run.log
+
+# RETRY PROTOCOL MODELS (outside CI)
+MODELS := sdl_retry_msg sdl_retry_pipe
+model:
+	@mkdir -p $(BUILD)/model
+	@for m in $(MODELS); do \
+	  echo "rumur: $$m"; \
+	  rumur model/$$m.m -o $(BUILD)/model/$$m.c || exit 1; \
+	  cc -O2 -mcx16 $(BUILD)/model/$$m.c -o $(BUILD)/model/$$m -lpthread || exit 1; \
+	  $(BUILD)/model/$$m | tee $(BUILD)/model/$$m.log | tail -20; \
+	  grep -q "No error found" $(BUILD)/model/$$m.log || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)

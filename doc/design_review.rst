@@ -1,0 +1,148 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and got only
+the requirements and the plan. They worked concrete cases through it and reported the
+faults they could show. A second reading of the plan against the requirements added
+cases R2-1 to R2-5. The plan was fixed in each case as the table says.
+
+The last column names the test or run that covers each case. Where it says "not yet
+covered", no test exercises the case yet, and the case is also listed in
+:doc:`known_issues`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A bit flip in the mask character of an ALIGN word still decodes to a valid
+       character. The receiver adopts a wrong mask, destripes wrongly, and the first good
+       resent frame shows a sequence error, a second retry episode.
+     - requirement miss
+     - ALIGN carries a CRC-8. Alignment and mask are taken only from a column in which
+       every named lane has an ALIGN with a good CRC-8 and the same mask.
+     - not yet covered
+   * - DR-2
+     - The broadcast sink holds ready low. Broadcasts are accepted and acknowledged, the
+       fifth finds the receive FIFO full and is dropped after the sender released it.
+     - data loss
+     - A broadcast is acknowledged only when it leaves the receive FIFO, which is as deep
+       as the B window (4), so a slow sink holds back the far port.
+     - not yet covered
+   * - DR-3
+     - A lane dies in one direction in mid-frame. The far transmitter keeps the lane in
+       its mask until it sees eight LOS words, the resend starts on the dead lane, and the
+       first good frame is a sequence error, a second episode.
+     - requirement miss
+     - A receiver that loses a lane drops it from its transmit mask at once, so its ALIGN
+       arrives ahead of its NACK. A transmitter drops a lane that the far end's ALIGN mask
+       no longer names. A mask change rewinds both sequence spaces to the oldest
+       unacknowledged frame, keeping the polarity.
+     - not yet covered
+   * - DR-4
+     - A broadcast is accepted as a maximum data frame starts and a NACK arrives near the
+       frame's end. Sending up to 8 unacknowledged broadcasts first puts the broadcast on
+       the wire after 51 to 59 cycles, against 49.
+     - requirement miss
+     - Broadcast frames nest inside data frames between any two words, skipped by the
+       data CRC and word count. The B window is 4.
+     - not yet covered
+   * - DR-5
+     - A slot boundary falls just after another VC's maximum frame starts. That frame,
+       ACKs inside it, a broadcast, eight FCTs and the regrant put the slot VC's SDF at
+       51 to 55 cycles, against 49.
+     - requirement miss
+     - At the boundary a first transmission whose VC is not allowed in the new slot ends
+       at once, its unsent words stay in the TX buffer and its unused credit is refunded.
+       The MAC decides again at every slot change.
+     - not yet covered
+   * - DR-6
+     - A bit flip in the type character of a CC word keeps it from being removed, so the
+       lane slips one word. Lanes realign only every 256 columns, so the resend arrives
+       misaligned and a second episode follows.
+     - requirement miss
+     - Every resend starts with an ALIGN column, on which the receiver realigns.
+     - not yet covered
+   * - DR-7
+     - The retry budget was counted to the first byte of the resent frame, but a 64-word
+       frame leaves the VC port in 32 beats. Counted to the last beat the plan gave round
+       trip + 33 + 68 to 70, against + 64.
+     - requirement miss
+     - The budget runs to the last beat. NACK within 2 cycles of detection, resend within
+       3 cycles of NACK arrival, B resends nested and limited to 4, giving round trip +
+       33 + 55.
+     - not yet covered
+   * - DR-8
+     - Broadcasts arrive back to back. The second one's first word is written while the
+       first still waits for its CRC and sequence verdict in a one-frame holding buffer,
+       so the first is corrupted or a sequence error repeats every episode.
+     - data corruption
+     - The broadcast holding buffer is a circular buffer with write, commit and read
+       pointers, two frames plus slack.
+     - not yet covered
+   * - DR-9
+     - After a reconnect with lost ACKs the retry buffer is nearly full. One frame is
+       released and the next is fixed at 64 words with only 40 free, so it overwrites an
+       unacknowledged frame or stalls in mid-frame.
+     - data corruption
+     - A frame's length also takes the data retry buffer's free space into account, and
+       FULL is sent when a waiting frame lacks space.
+     - not yet covered
+   * - DR-10
+     - With 2 KiB of receive buffer per VC and a 100 m cable, credit returns about 480
+       cycles after it is spent, so one VC alone reaches only about 11 Gb/s.
+     - throughput limit
+     - None, because the buffer size is a requirement. The specification states the
+       single-VC limit, and the share test uses reservations each VC can reach.
+     - not yet covered
+   * - DR-11
+     - The bandwidth credit update for eight VCs takes about 3.3 ns in one stage, over
+       the 3.2 ns period.
+     - timing risk
+     - Two pipeline stages.
+     - not yet covered (``make synth`` not yet run)
+   * - R2-1
+     - A reset end clears its DLL-fresh flag after sending its first frame, but the cable
+       drops before the far end's link came up. At the next link-up both flags are clear,
+       neither end resets, and the two ends disagree on sequence numbers for good.
+     - hang
+     - The flag is cleared only when a frame from the far end has been accepted. At
+       link-up both ends reset their data link layer whenever either flag is set.
+     - not yet covered
+   * - R2-2
+     - One lane receives only error words (data stuck at zero, clock running). The bucket
+       counts only an error after a good word, so it never overflows, the lane stays in
+       the mask, and the link retries forever although the other lanes work.
+     - hang
+     - The bucket also gains its increment for every eighth consecutive error word, so an
+       unbroken run of errors overflows it and disconnects the lane.
+     - not yet covered
+   * - R2-3
+     - The broadcast sink is stalled with four accepted broadcasts queued when the far end
+       resets. The far end may send four new ones, which find the FIFO full, and the old
+       entries' exits are later taken as acknowledgment of the new numbers.
+     - data loss
+     - On a peer reset the queued broadcasts are discarded and counted, except the one
+       already offered at the port, which gets a fifth FIFO entry and sends no ACK.
+     - not yet covered
+   * - R2-4
+     - A mask change aborts a data frame without END. The receiver still has the frame
+       open, so the next start word is a framing error and a second episode follows, and a
+       lane rejoining under traffic causes an episode with no error at all.
+     - requirement miss
+     - ALIGN carries an abort flag under its CRC-8. A good ALIGN column with the flag
+       makes the receiver discard an open frame without an error.
+     - not yet covered
+   * - R2-5
+     - A broadcast placed between SIF and its END is accepted before the idle frame is
+       checked, so SIF's last B number is one behind, which is a sequence error on an
+       error-free link.
+     - requirement miss
+     - No broadcast is placed between SIF and its END. This delays a broadcast by one
+       word at most.
+     - not yet covered

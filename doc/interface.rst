@@ -1,0 +1,184 @@
+Interface
+=========
+
+The codec is ``sdl_codec``. Its configuration struct ``CFG`` sets lanes (NL), datapath
+words (DP), VCs (NV) and buffer sizes, and its type parameters are the request and
+response structs of its ports. The build tops ``sdl_codec_large`` and
+``sdl_codec_small`` fix both. Every port is on ``clk`` except where the table says
+otherwise.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Fields
+   * - ``CFG``
+     - ``SDL_CFG_LARGE``
+     - ``num_lanes``, ``dp_words``, ``num_vcs``, ``retry_words``, ``rx_vc_words``,
+       ``tx_vc_words``
+   * - ``axis_req_t``
+     - ``sdl_axis64_req_t``
+     - ``tvalid``, ``tdata[32*DP-1:0]``, ``tkeep[4*DP-1:0]``, ``tlast``, ``tuser``
+   * - ``axis_rsp_t``
+     - ``sdl_axis_rsp_t``
+     - ``tready``
+   * - ``apb_req_t``
+     - ``sdl_apb_req_t``
+     - ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``,
+       ``pstrb[3:0]``, ``pprot[2:0]``
+   * - ``apb_rsp_t``
+     - ``sdl_apb_rsp_t``
+     - ``pready``, ``prdata[31:0]``, ``pslverr``
+   * - ``bc_req_t``
+     - ``sdl_bc_req_t``
+     - ``valid``, ``delayed``, ``channel[6:0]``, ``data[63:0]``
+   * - ``bc_rsp_t``
+     - ``sdl_bc_rsp_t``
+     - ``ready``
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 312.5 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - core reset, active low, asserted asynchronously
+   * - ``tx_data[l]``
+     - out
+     - NL x 20
+     - two 10-bit symbols per cycle to the PHY, ``[9:0]`` first, bit 0 of a symbol first
+   * - ``tx_en[l]``
+     - out
+     - NL
+     - PHY transmitter enable
+   * - ``rx_clk[l]``
+     - in
+     - NL
+     - recovered receive clock of lane ``l``, 312.5 MHz +/-100 ppm
+   * - ``rx_rst_n[l]``
+     - in
+     - NL
+     - receive reset of lane ``l``, active low, asserted asynchronously
+   * - ``rx_data[l]``
+     - in
+     - NL x 20
+     - two received symbols per ``rx_clk[l]`` cycle, any bit alignment
+   * - ``rx_en[l]``
+     - out
+     - NL
+     - PHY receiver enable
+   * - ``rx_los[l]``
+     - in
+     - NL
+     - loss of signal from the PHY, asynchronous
+   * - ``s_axis_req[v]``, ``s_axis_rsp[v]``
+     - in, out
+     - NV
+     - AXI4-Stream slave per VC, packets to send
+   * - ``m_axis_req[v]``, ``m_axis_rsp[v]``
+     - out, in
+     - NV
+     - AXI4-Stream master per VC, packets received
+   * - ``s_bc_req``, ``s_bc_rsp``
+     - in, out
+     - 1
+     - broadcast to send (``delayed`` ignored)
+   * - ``m_bc_req``, ``m_bc_rsp``
+     - out, in
+     - 1
+     - broadcast received, ``delayed`` set when it was resent or waited for a retry
+   * - ``apb_req``, ``apb_rsp``
+     - in, out
+     - 1
+     - APB4 register port
+   * - ``slot_tick``
+     - in
+     - 1
+     - advances the time slot when the slot source is external, one pulse per slot
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, high while an enabled status bit is set
+
+AXI4-Stream ports
+-----------------
+
+A transfer happens on a cycle where ``tvalid`` and ``tready`` are both high. ``tdata``
+byte 0 is the first byte of a beat. ``tkeep`` is contiguous from byte 0, and only a
+``tlast`` beat may carry fewer bytes than the full beat. A ``tlast`` beat may have
+``tkeep`` zero, which ends the packet at the previous beat's boundary. ``tuser`` on a
+``tlast`` beat marks an errored end, which is sent as EEP and delivered with ``tuser``
+set on the far end's ``tlast`` beat. ``tuser`` is ignored on other beats.
+
+On the receive side a packet always starts a new beat, ``tkeep`` follows the same rules,
+and a packet cut by a peer reset or by a credit violation ends with ``tlast`` and
+``tuser``. The source must hold a beat stable while ``tvalid`` is high and ``tready`` is
+low, and the codec does the same on its master ports.
+
+Broadcast ports
+---------------
+
+A broadcast is 8 bytes and a 7-bit channel, transferred when ``valid`` and ``ready`` are
+both high. Broadcasts are delivered in order. A slow sink on ``m_bc`` holds back the far
+end's ``s_bc`` port, because a broadcast is acknowledged only when it leaves the receive
+FIFO.
+
+PHY interface
+-------------
+
+The PHY serializes ``tx_data`` and deserializes into ``rx_data`` at 6.25 Gbaud. The codec
+finds symbol and word alignment itself from K28.7, so ``rx_data`` may arrive at any bit
+offset. ``rx_los`` is synchronized inside the codec. A lane whose ``rx_clk`` stops is
+treated as having lost its signal.
+
+Reset behaviour at the ports
+----------------------------
+
+While ``rst_n`` is low, ``tready`` of every slave port, ``s_bc_rsp.ready`` and
+``pready`` are low, ``tvalid`` of every master port, ``m_bc_req.valid``, ``tx_en`` and
+``irq`` are low, and the first transfer can be accepted in the first cycle after the
+reset synchronizer releases (two ``clk`` edges after ``rst_n`` rises). A lane's receive
+reset affects only that lane (see :doc:`specification`, "Clocks and resets").
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Requests
+     - Outcome
+   * - transmit word stream
+     - NACK, ACK, FULL, broadcast words, data, FCT and idle frames
+     - NACK first, then ACK and FULL, then broadcast words, then D frames (resends
+       before new frames). Broadcasts never wait for a data frame to end.
+   * - frame start
+     - several VCs ready
+     - highest priority, then larger bandwidth credit, then lower VC number
+   * - frame start
+     - FCT waiting and a data frame ready
+     - see :doc:`rtx`
+   * - a register
+     - APB write and a hardware update in the same cycle
+     - see :doc:`registers`
+   * - slot change
+     - a first transmission of a VC not allowed in the new slot
+     - the frame ends at once with END, unsent words stay in the TX buffer
+
+.. include:: registers.rst

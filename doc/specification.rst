@@ -1,0 +1,357 @@
+Sadalsuud-LNK specification
+===========================
+
+Sadalsuud-LNK is a serial link codec. Two codecs face each other over one to four 8b/10b
+lanes and carry packets on up to eight virtual channels (VCs), with link-level retry and
+scheduled quality of service. The protocol is our own. It follows the architecture of the
+reference slides "SpaceFibre: retry, lane initialization and QoS" (sections "Retry Layer",
+"Lane initialization state machine", "Robust control words encoding" and "Medium Access
+Control and QoS rules") and does not claim to implement any published standard.
+
+The design is seven units on one core clock, plus one recovered receive clock per lane.
+
+.. code-block:: text
+
+   TX: AXI-S per VC -> sdl_vcb -> sdl_rtx -> sdl_mlane stripe -> sdl_lane x N -> PHY
+   RX: PHY -> sdl_lane x N -> sdl_mlane deskew -> sdl_rrx -> sdl_vcb -> AXI-S per VC
+   sdl_mac:  words ready (vcb) + credit (FCTs from rrx) + slot table -> grant to rtx
+   sdl_mgmt: APB4 registers, counters and interrupt for all units
+
+.. toctree::
+   :maxdepth: 1
+
+   interface
+   lane
+   mlane
+   rtx
+   rrx
+   vcb
+   mac
+   retry_model
+   verification
+   design_review
+   known_issues
+
+Builds
+------
+
+Both builds come from the same RTL and differ only in the configuration struct
+``sdl_cfg_t`` (``SDL_CFG_LARGE`` and ``SDL_CFG_SMALL`` in ``sdl_pkg``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Lanes
+     - Datapath
+     - VCs
+     - Data retry buffer
+     - RX buffer per VC
+     - TX buffer per VC
+   * - large (``sdl_codec_large``)
+     - 4
+     - 2 words (64 bits) per cycle
+     - 8, VC0 for configuration
+     - 1024 words (4 KiB)
+     - 512 words (2 KiB)
+     - 256 words (1 KiB)
+   * - small (``sdl_codec_small``)
+     - 1
+     - 1 word (32 bits) per cycle
+     - 2
+     - 256 words (1 KiB)
+     - 256 words (1 KiB)
+     - 128 words (512 B)
+
+A word is 32 bits, four characters, 40 bits on the line. A lane moves 20 bits per cycle,
+so one word every two cycles, and four lanes fill the 64-bit datapath at 312.5 MHz
+(2.5 GB/s).
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Contents
+   * - core
+     - ``clk``, 312.5 MHz
+     - ``rst_n``
+     - everything except the lane receive front ends, including the PHY transmit
+       interface and APB
+   * - lane receive, one per lane
+     - ``rx_clk[l]``, 312.5 MHz +/-100 ppm
+     - ``rx_rst_n[l]`` or ``rst_n``
+     - polarity inversion, comma alignment, 8b/10b decode, elastic buffer write side
+
+Resets are asserted asynchronously and released through ``sdl_reset_sync`` in the clock
+they reset. A lane's receive domain is held in reset while either ``rx_rst_n[l]`` or
+``rst_n`` is low, so both sides of its elastic buffer start together. Every crossing goes
+through a wrapper: ``sdl_sync`` for levels and the elastic buffer for lane words. Nothing
+in the core domain waits on ``rx_clk``, because it can stop at any time.
+
+- Core reset alone: the codec restarts from ColdReset. While it is held, every port
+  refuses transfers (``tready``, ``pready`` and broadcast ``ready`` are low). The far end
+  sees its lanes fail and then a peer reset when the link comes back (see
+  :doc:`mlane`).
+- One lane's receive reset alone: that lane delivers no words, its initialization state
+  machine sees loss of signal and goes to ClearLine, and the link continues on the other
+  lanes, or goes down if it was the last. After release the lane initializes again and
+  rejoins.
+
+Characters and words
+--------------------
+
+Character ``i`` of a word is ``data[8*i +: 8]`` with K flag ``k[i]``, and character 0 is
+sent first. On the PHY interface ``tx_data[9:0]`` is the earlier 10-bit symbol and bit 0
+of a symbol (``a``) is sent first.
+
+Data words carry four N-characters: data bytes, or the packet markers below, which are K
+characters other than the comma K28.7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Marker
+     - Character
+     - Meaning
+   * - EOP
+     - K29.7 (``FD``)
+     - end of packet
+   * - EEP
+     - K30.7 (``FE``)
+     - errored end of packet
+   * - FILL
+     - K27.7 (``FB``)
+     - pads the rest of a word after EOP or EEP
+
+Every packet starts on a word boundary. Its last data byte is followed by EOP, or by EEP
+where the source marked an errored end with ``tuser``, and FILL pads the word. A packet
+that ends on a word boundary therefore takes one more word (EOP and three FILL).
+
+Control words
+-------------
+
+A control word is K28.7, a type character and a 16-bit parameter field ``p`` in
+characters 2 and 3 (``p = data[31:16]``). K28.7 is used because a single bit flip cannot
+turn a data character into it. Type characters are D characters of non-zero disparity, so
+a bit flip that turns one into another valid character shows up as a disparity error at a
+later character. Any two of them differ in at least 4 bits in both running-disparity
+forms, and none forms a false comma after K28.7. The table is a generated constant
+(``rtl/sdl_ctrl_table.svh``, written by ``rtl/sdl_ctrl_table_gen.py``, which checks these
+properties; ``make lint`` checks that the committed table matches its generator).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Type
+     - Parameters ``p``
+     - Protection
+     - Layer
+   * - INIT1, INIT2, INIT3
+     - D27.6, D14.0, D2.1
+     - ``[1:0]`` lane index, ``[2]`` DLL-fresh flag (INIT3 only)
+     - three identical words in a row
+     - lane
+   * - STANDBY, LOS
+     - D16.1, D7.7
+     - zero
+     - eight in a row
+     - lane
+   * - IDLE
+     - D17.4
+     - zero
+     - none needed, ignored by the data link layer anywhere
+     - lane fill
+   * - CC
+     - D31.5
+     - zero
+     - sent as a column on all lanes
+     - clock compensation
+   * - ALIGN
+     - D2.6
+     - ``[3:0]`` transmit lane mask, ``[4]`` abort flag, ``[15:8]`` CRC-8
+     - CRC-8, sent as a column on all lanes
+     - multi-lane
+   * - SDF
+     - D4.5
+     - ``[6:0]`` D number, ``[7]`` polarity, ``[10:8]`` VC
+     - frame CRC-16
+     - data link
+   * - SBF
+     - D27.1
+     - ``[6:0]`` B number, ``[7]`` polarity, ``[14:8]`` channel, ``[15]`` delayed
+     - broadcast CRC-16
+     - data link
+   * - SFCT
+     - D30.2
+     - ``[6:0]`` D number, ``[7]`` polarity, ``[10:8]`` VC, ``[15:11]`` multiplier
+     - frame CRC-16
+     - data link
+   * - SIF
+     - D15.3
+     - ``[6:0]`` last D number sent, ``[7]`` polarity, ``[14:8]`` last B number sent
+     - frame CRC-16
+     - data link
+   * - END
+     - D16.6
+     - CRC-16 of the frame
+     -
+     - data link
+   * - ACK
+     - D29.3
+     - ``[6:0]`` number, ``[7]`` space (0 for D, 1 for B), ``[15:8]`` CRC-8
+     - CRC-8
+     - data link
+   * - NACK
+     - D4.2
+     - ``[6:0]`` last accepted D number, ``[7]`` polarity, ``[15:8]`` CRC-8
+     - CRC-8
+     - data link
+   * - FULL
+     - D8.3
+     - ``[7:0]`` zero, ``[15:8]`` CRC-8
+     - CRC-8
+     - data link
+
+Bits of ``p`` not listed are zero. The CRC-8 is x^8 + x^2 + x + 1 (``07``), starting
+from all ones, over the 16 bits ``{data[23:16], data[15:8]}``, most significant bit first.
+ACK, NACK, FULL and ALIGN are acted on only after their CRC-8 check.
+
+Frames
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Words
+     - Nesting
+   * - data
+     - SDF, 1 to 64 payload words, END
+     - never nested
+   * - broadcast
+     - SBF, 2 payload words (8 bytes), END
+     - may be placed between any two words of a data frame, but never between SIF and its
+       END
+   * - flow-control token (FCT)
+     - SFCT, END
+     - never nested
+   * - idle
+     - SIF, END
+     - never nested
+
+ACK, NACK, FULL, IDLE and ALIGN words can appear between any two words, also inside a
+frame, and a frame's CRC and word count skip them. Frames and packets are independent, so
+a data frame can end one packet and start the next.
+
+The CRC-16 is x^16 + x^12 + x^5 + 1 (``1021``), starting from all ones, fed most
+significant bit first over the start word's ``p`` and then each payload word as the
+36-bit value ``{k[3:0], data[31:0]}``. END carries the result in ``p``. Both CRCs are
+computed when a word is sent, so a resend with a new polarity gets a new CRC. The
+parameters of a start word are acted on only after its END passes the check, because a
+flipped parameter character is otherwise caught by running disparity only at a later
+character.
+
+Sequence numbers and polarity
+-----------------------------
+
+There are two sequence spaces with 7-bit numbers and one polarity bit per direction,
+shared by both spaces. Space D numbers data frames and FCTs in transmission order. Space B
+numbers broadcasts, so a new broadcast can overtake a data resend without breaking the
+order of either space. The first frame in each space is number 0 with polarity 0.
+
+- The transmitter keeps at most 63 D frames and 4 B frames unacknowledged.
+- The receiver accepts a frame whose number is the next expected in its space and whose
+  polarity is current. It drops a duplicate, one of the 64 numbers before the expected
+  one, silently. Anything else is a sequence error.
+- ACK is cumulative: it acknowledges every frame of its space up to its number. NACK also
+  acknowledges D frames up to its number. There are at least 16 words of a transmit stream
+  between two ACK words.
+
+Retry
+-----
+
+The retry layer recovers any error without timeouts.
+
+- An error is a code or disparity error, a CRC-16 or CRC-8 error, a sequence error, a
+  framing error (END with no frame open, a start word inside a frame, or more than 64
+  payload words) or a stripe error from the multi-lane layer.
+- On an error the receiver flips its expected polarity and sends NACK with the new
+  polarity and the last accepted D number. Until a frame of the new polarity arrives, it
+  drops every frame and repeats NACK on each old-polarity frame start, with at least 16
+  words between repeats. Further errors in that time start no new episode, so a lost NACK
+  is recovered and one error causes exactly one retry episode.
+- A NACK whose polarity differs from the transmitter's flips its polarity, releases D
+  frames up to the NACK's number, aborts the data frame in progress and starts a resend
+  with an ALIGN column. A NACK of the current polarity is ignored.
+- The resend sends every unacknowledged D frame in sequence order, data and FCT frames
+  merged, and every unacknowledged B frame nested ahead of the D words. New broadcasts
+  follow the B resends and also go ahead of D words. A broadcast carries the delayed flag
+  when it is itself a resend, or when it waited while a retry episode was under way.
+- An aborted first transmission is rolled back, not resent. Its data stays in the TX VC
+  buffer, its retry buffer space and sequence number are reclaimed, and its credit is
+  refunded. Broadcast and FCT frames are short and are never aborted.
+- FULL is sent when something waits for a retry buffer, when the data retry buffer has
+  less free space than a waiting frame needs, or when a window is full, and is repeated
+  every 64 words while that lasts. A receiver answers FULL with an ACK for each space at
+  the next allowed point.
+- When nothing else is ready the transmitter sends idle frames. A receiver whose last
+  accepted number differs from the idle frame's last sent number, in the current polarity,
+  has lost a trailing frame and treats it as a sequence error.
+- A broadcast is acknowledged only when it has left the receive broadcast FIFO, which is
+  as deep as the B window, so a broadcast is never dropped at the receiver and a slow
+  broadcast sink holds back the far port instead.
+
+The transmit side is detailed in :doc:`rtx`, the receive side in :doc:`rrx`, and the
+Murphi models that check these rules in :doc:`retry_model`. The rules for lane loss, mask
+changes, link restart and peer reset are in :doc:`mlane`.
+
+Flow control and scheduling
+---------------------------
+
+Credit is counted in words. The FCT generator in ``sdl_vcb`` tracks each RX VC's free
+space minus the credit already granted, and when that reaches 16 words it sends an FCT
+with a multiplier of 1 to 31 units of 16 words. ``sdl_mac`` adds received credit per VC
+and debits a frame's length when the frame starts. A frame's length is fixed at its start
+as the smallest of 64 words, the VC's words ready in its TX buffer, its credit and the
+free space in the data retry buffer, so no VC is ever sent beyond credit.
+
+A VC may start a frame when it has data, has credit and is allowed in the current time
+slot. Among those, the highest priority level wins, then the larger bandwidth credit, then
+the lower VC number. The details, the bandwidth credit counters and the 64-slot table are
+in :doc:`mac`.
+
+With 2 KiB of receive buffer per VC and a 100 m cable, credit returns about 480 cycles
+after it is spent, so one VC alone is credit-bound to about 11 Gb/s, and the full link
+rate needs two or more VCs. This limit follows from the buffer size in the requirements.
+
+Targets
+-------
+
+These are the requirements' targets, measured in the large build. One maximum frame time
+is 66 words, 33 cycles in the large build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Limit
+   * - Last payload byte accepted at the near end to first byte out at the far end,
+       without PHY and cable
+     - 48 core cycles
+   * - Corrupted frame fully delivered, single-bit errors, 100 m cable model
+     - measured round trip + one maximum frame time + 64 cycles
+   * - Broadcast to the wire, also during a retry
+     - one maximum frame time + 16 cycles
+   * - Share of 10,000 frames per VC, all VCs at one priority and saturated
+     - within 2 % of its reservation
+   * - VC in its own deterministic slot, start after the slot boundary
+     - one maximum frame time + 16 cycles
+
+Measured figures, with the make target that measured each, are in the README and in
+:doc:`known_issues` where a target is missed or not yet measured.
