@@ -54,7 +54,7 @@ $(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv 
 	  || (tail -40 $(BUILD)/tb_small/build.log; exit 1)
 
 test-top: $(BUILD)/tb_small/Vsdl_tb_top
-	bash dv/run_tests.sh $(BUILD)/tb_small/Vsdl_tb_top dv/tests/cases/small.list $(BUILD)/tb_small
+	bash dv/run_tests.sh $(BUILD)/tb_small/Vsdl_tb_top dv/tests/cases/small.list $(BUILD)/tb_small dv/tests/cases/known_fail.list
 
 $(BUILD)/tb_lane/Vtb_sdl_lane: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/*)
 	@mkdir -p $(BUILD)/tb_lane

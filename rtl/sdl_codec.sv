@@ -275,6 +275,10 @@ module sdl_codec
   sdl_bc_req_t m_bc;
   sdl_bc_rsp_t m_bc_ready;
 
+  // The delayed flag has no meaning on the transmit port.
+  logic unused_s_bc_delayed;
+
+  assign unused_s_bc_delayed = s_bc_req.delayed;
   assign s_bc.valid = s_bc_req.valid;
   assign s_bc.delayed = 1'b0;
   assign s_bc.channel = s_bc_req.channel;
