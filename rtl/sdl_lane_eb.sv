@@ -34,11 +34,6 @@ module sdl_lane_eb
     return result;
   endfunction
 
-  // STORAGE
-  // Written on wr_clk and read on rd_clk. An entry is read only after its write pointer
-  // update has passed the synchronizer, so it has been stable for two rd_clk edges.
-  sdl_lane_rx_entry_t mem[EB_WORDS];
-
   // WRITE SIDE
   logic [EB_PTR_W-1:0] rptr_q;
   logic [EB_PTR_W-1:0] rptr_gray_q;
@@ -64,12 +59,6 @@ module sdl_lane_eb
   assign wr_full = wr_fill >= EB_PTR_W'(EB_WORDS);
   assign wr_fire = wr_valid && !wr_drop_cc && !wr_full;
 
-  always_ff @(posedge wr_clk) begin
-    if (wr_fire) begin
-      mem[wptr_q[ADDR_W-1:0]] <= wr_entry;
-    end
-  end
-
   always_ff @(posedge wr_clk or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
       wptr_q      <= '0;
@@ -86,7 +75,6 @@ module sdl_lane_eb
   logic [EB_PTR_W-1:0] wptr_gray_rd;
   logic [EB_PTR_W-1:0] rd_fill;
   logic rd_fire;
-  sdl_lane_rx_entry_t rd_head;
 
   sdl_sync #(
       .WIDTH(EB_PTR_W)
@@ -97,9 +85,25 @@ module sdl_lane_eb
       .q    (wptr_gray_rd)
   );
 
+  // STORAGE
+  // Written on wr_clk and read on rd_clk. An entry is read only after its write pointer
+  // update has passed the synchronizer, so it has been stable for two rd_clk edges.
+  sdl_lane_rx_entry_t rd_head;
+
+  sdl_ram_2clk #(
+      .DEPTH(EB_WORDS),
+      .WIDTH($bits(sdl_lane_rx_entry_t))
+  ) u_storage (
+      .wclk (wr_clk),
+      .we   (wr_fire),
+      .waddr(wptr_q[ADDR_W-1:0]),
+      .wdata(wr_entry),
+      .raddr(rptr_q[ADDR_W-1:0]),
+      .rdata(rd_head)
+  );
+
   assign rd_fill = from_gray(wptr_gray_rd) - rptr_q;
   assign rd_fire = (rd_fill >= EB_PTR_W'(EB_LOW_MARK)) && !rd_seen;
-  assign rd_head = mem[rptr_q[ADDR_W-1:0]];
 
   always_ff @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
