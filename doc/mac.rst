@@ -1,0 +1,174 @@
+Medium access controller
+========================
+
+``sdl_mac`` decides which VC starts the next data frame and how many payload words that
+frame carries. It keeps the far end's credit for each VC, a bandwidth credit counter for
+each VC and the 64-slot schedule, and it offers one registered grant to ``sdl_rtx``. The
+grant for the next frame is worked out while the current frame is on the wire, so a new
+frame can follow the END of the previous one without a gap.
+
+A VC is eligible when it has words in its TX buffer, the far end has room for them and the
+current slot allows it. Among the eligible VCs the highest priority level wins, then the
+larger bandwidth credit, then the lower VC number. Broadcasts and FCTs do not pass through
+the MAC and are not subject to slots.
+
+The unit is built from three modules: ``sdl_mac`` (credit, arbitration and grant),
+``sdl_mac_bw`` (bandwidth credit counters) and ``sdl_mac_slot`` (slot table and timer).
+
+Ports
+-----
+
+NV is the number of VCs in the build. All ports are on ``clk``.
+
+====================  ======  ==================  =============================================
+Port                  Dir     Type                Meaning
+====================  ======  ==================  =============================================
+``fct_rx``            in      ``sdl_fct_t``       good FCT received: VC and multiplier
+``txb_words_ready``   in      NV x 12 bits        words in each TX buffer not yet taken
+``retry_free_words``  in      12 bits             free space in the data retry buffer, words
+``grant``             out     ``sdl_grant_t``     registered grant: valid, VC, length 1 to 64
+``grant_take``        in      1 bit               ``sdl_rtx`` starts a frame with ``grant``
+``refund``            in      ``sdl_vc_words_t``  words of a started frame that were not sent
+``frame_done``        in      ``sdl_vc_words_t``  END of a first transmission, payload words
+``dll_reset``         in      1 bit               pulse, data link layer reset
+``link_up``           in      1 bit               link is up
+``slot_tick``         in      1 bit               external slot clock, sampled on ``clk``
+``slot_cut``          out     1 bit               pulse in the first cycle of a new slot
+``slot_mask``         out     8 bits              VCs allowed in the current slot
+``ctrl``              in      ``sdl_mac_ctrl_t``  QoS and slot settings from ``sdl_mgmt``
+``slot_wr``           in      ``sdl_slot_wr_t``   slot table write from ``sdl_mgmt``
+``credit``            out     NV x 12 bits        far-end credit per VC, for status
+``stat``              out     ``sdl_mac_stat_t``  current slot, over-use and under-use pulses
+====================  ======  ==================  =============================================
+
+Far-end credit
+--------------
+
+Credit is counted in words per VC. It starts at zero and changes as follows.
+
+- An FCT adds its multiplier times 16 words. The credit output shows it in the cycle after
+  ``fct_rx``.
+- A take subtracts ``grant.len`` from the granted VC, shown in the cycle after the take.
+- A refund adds its words back, shown two cycles after the ``refund`` pulse. A refund is
+  limited to the words still held for its VC (see below), so it never adds more than was
+  taken and not yet reported.
+- ``dll_reset`` sets every VC's credit to zero. An FCT, take or refund in the same cycle,
+  and a refund in the cycle before, are dropped.
+
+Credit saturates at 4095 words, which a far end that keeps to its own buffer never reaches.
+A grant never exceeds its VC's credit, and credit never goes below zero, so no VC is ever
+sent beyond the far end's room.
+
+Held words
+----------
+
+``txb_words_ready`` only falls as ``sdl_rtx`` takes words out of the TX buffer, which
+happens over the length of the frame. The MAC therefore holds a taken frame's length
+against its VC from the cycle after the take. The words leave the held count when the frame
+is reported: a ``frame_done`` or ``refund`` pulse in cycle f releases its words from cycle
+f + 3. The words ready for the next grant are ``txb_words_ready`` less the held count, or
+zero when the held count is larger.
+
+Grant
+-----
+
+For each VC the MAC computes a length, the smallest of:
+
+- 64 words;
+- the words ready less the held words;
+- the VC's credit;
+- the retry room, which is ``retry_free_words`` less the length of a take made in the
+  same cycle or in one of the two cycles before.
+
+A VC is eligible when its bit in the current slot mask is set and its length is at least 1.
+The winner is the eligible VC with the highest ``ctrl.priority_level``, then the largest
+bandwidth credit counter (signed), then the lowest number. ``grant.len`` is the winner's
+length.
+
+The grant is a pipeline of two registers. The grant in cycle t is computed from the state of
+cycle t - 2: credit, held words, ``txb_words_ready``, slot mask, priority levels and
+bandwidth counters, and the retry room from ``retry_free_words`` of cycle t - 3.
+
+``grant.valid`` is low in cycles t + 1 and t + 2 after any of these events in cycle t:
+
+- a take (``grant_take`` with ``grant.valid``);
+- a change of the slot mask, at a slot boundary or by a write to the current slot's entry;
+- ``dll_reset``;
+- ``link_up`` low.
+
+After a take in cycle t, the next grant is offered in cycle t + 3 at the earliest and is
+computed from counts that include the take, so the same credit or words are never granted
+twice. In every other cycle the grant follows the state two cycles earlier and may change
+from cycle to cycle. ``sdl_rtx`` uses ``grant.vc`` and ``grant.len`` of the cycle in which it
+asserts ``grant_take``.
+
+Bandwidth credit
+----------------
+
+Each VC has a signed 16-bit counter. For a ``frame_done`` of W words on VC u, every VC v
+gains ``reservation[v]`` times W, and VC u also loses 256 times W. Refunded and resent
+words do not count. The sum is clamped: at or above ``bw_max`` the counter takes
+``bw_max``, at or below ``bw_min`` it takes ``bw_min``. The update is two pipeline stages
+deep, so a ``frame_done`` in cycle f is seen in the counters from cycle f + 2. Counters
+reset to zero with ``rst_n`` and keep their value across ``dll_reset``.
+
+- Over-use: ``stat.ev_overuse[v]`` pulses in cycle f + 2 when that update brings the
+  counter from above ``bw_min`` to ``bw_min``.
+- Under-use: when ``under_time[v]`` is not zero, ``stat.ev_underuse[v]`` pulses once in
+  cycle m + ``under_time`` + 1 if the counter is at or above ``bw_max`` in every cycle from
+  m to m + ``under_time``. It pulses again only after the counter has been below the
+  maximum.
+
+With every VC at one priority and saturated, the counters of the VCs sum to a constant
+while none of them is clamped, so each VC's lag behind its reservation stays within the
+counter range. The reservations must then add up to 256.
+
+Slots
+-----
+
+The slot table has 64 entries, each a mask of the VCs that may start data frames in that
+slot. ``slot_wr`` writes one entry at the end of its cycle. After reset every entry allows
+every VC, which also makes VC0 allowed in every slot.
+
+- Internal timer (``ctrl.slot_external`` = 0): the slot advances every ``slot_period``
+  cycles. Counting the first cycle after reset as cycle 0, ``slot_cut`` pulses in cycles
+  P + 1, 2P + 1, 3P + 1 and so on for a period P. A period of zero stops the timer. A new
+  period takes effect at once, and a timer that is already past it expires in the next
+  cycle.
+- External (``ctrl.slot_external`` = 1): ``slot_tick`` is registered twice, and a rising
+  edge (high in cycle c, low in cycle c - 1) gives ``slot_cut`` in cycle c + 3. The timer
+  is held at zero.
+
+The slot number wraps from 63 to 0. ``slot_cut``, ``stat.slot`` and ``slot_mask`` change
+in the same cycle. ``slot_mask`` is the mask of the current slot. It also follows a write to
+the current slot's entry two cycles after ``slot_wr``, without a ``slot_cut``.
+
+On ``slot_cut``, ``sdl_rtx`` ends a first transmission whose VC is not in ``slot_mask``
+and refunds its unsent words. The grant is low in the cycle of ``slot_cut`` and the cycle
+after, and from the second cycle after ``slot_cut`` it is computed with the new mask.
+
+Single-VC throughput
+--------------------
+
+Credit comes back only when the far end has drained words and sent an FCT. With 2 KiB of
+receive buffer per VC and a 100 m cable, credit returns about 480 cycles after it is spent,
+so one VC alone is limited to about 11 Gb/s. The full link rate needs two or more VCs with
+data.
+
+Rules for the neighbours
+------------------------
+
+The MAC relies on these rules. The assertions at the end of ``sdl_mac`` check the ones that
+it can see.
+
+- ``grant_take`` is asserted only while ``grant.valid`` is high, and at most once for each
+  grant.
+- Every taken frame is reported with words that add up to its ``grant.len``: a
+  ``frame_done`` with the words sent, a ``refund`` with the rest, or both. A frame started
+  before ``dll_reset`` is not reported after it.
+- ``txb_words_ready`` may lag ``txb_take`` by up to two cycles, and a frame takes its last
+  word no later than its ``frame_done`` or ``refund``.
+- ``sdl_rtx`` reserves a frame's whole length in the data retry buffer at the take, and
+  ``retry_free_words`` shows the reservation within two cycles of the take.
+- FCTs never announce more than the far receive buffer. The credit of a VC never exceeds
+  the receive buffer size of the build.

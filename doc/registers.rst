@@ -1,0 +1,299 @@
+Registers
+---------
+
+The register block (``sdl_mgmt``) is an APB4 slave with a 12-bit byte address and 32-bit
+data. Every register is one aligned 32-bit word. The C header ``sw/sdl_lnk_regs.h`` carries
+the same offsets and field masks.
+
+Access
+~~~~~~
+
+- A transfer completes in its first access cycle (zero wait states). ``PREADY`` is low
+  while ``rst_n`` is asserted and in the first cycle after reset ends, so a transfer whose
+  setup phase falls inside reset completes one cycle after reset, with the data of the
+  reset state.
+- Read data and ``PSLVERR`` are sampled in the setup phase, so a read returns the register
+  as it was in the setup cycle. Reads have no side effects.
+- ``PSLVERR`` is asserted in the access phase for an unmapped address and for an address
+  that is not word aligned. Such a write has no effect. The registers of lanes and VCs that
+  the build does not have are unmapped (the small build has lane 0 and VCs 0 and 1 only).
+- A write takes effect at the end of its access phase. ``PSTRB`` selects the bytes written
+  in read-write registers. Bits that a table marks as reserved read as zero and ignore
+  writes.
+- A write to a read-only register is ignored and completes without an error.
+- ``PPROT`` is not checked.
+
+Counters are 32 bits wide, read-only and saturating at ``0xFFFFFFFF``. A write of any value,
+with any ``PSTRB``, clears a counter. When an event and a clearing write meet in the same
+cycle (the event pulse at the ``sdl_mgmt`` input in the write's access cycle), the event is
+kept. The counter then reads back as the event's increment, 1 for a single event. An event
+in the access cycle of a write of one to ``IRQ_STATUS`` likewise leaves its bit set.
+
+Address map
+~~~~~~~~~~~
+
+==============  ==================  ==============================================
+Offset          Register            Contents
+==============  ==================  ==============================================
+0x000           CONFIG              build configuration
+0x004           IRQ_STATUS          interrupt status, write one to clear
+0x008           IRQ_ENABLE          interrupt enable
+0x00C           LINK_STATUS         link state and lane masks
+0x010           BUCKET              error bucket settings for every lane
+0x014           INIT_TIMEOUT        lane initialization timeout
+0x018           SLOT_CTRL           slot source
+0x01C           SLOT_PERIOD         internal slot timer period
+0x020           SLOT_STATUS         current slot
+0x100 + 0x20 l  LANE_CTRL(l)        lane start controls
+0x104 + 0x20 l  LANE_STATUS(l)      lane state
+0x108 + 0x20 l  LANE_CODE_ERR(l)    counter
+0x10C + 0x20 l  LANE_DISP_ERR(l)    counter
+0x110 + 0x20 l  LANE_BUCKET_OVF(l)  counter
+0x114 + 0x20 l  LANE_LOS(l)         counter
+0x200 to 0x240  link counters       see `Link counters`_
+0x280 + 4 v     CREDIT_VIOL(v)      counter
+0x300 + 0x10 v  QOS_CTRL(v)         priority and reservation
+0x304 + 0x10 v  BW_LIMIT(v)         bandwidth credit limits
+0x308 + 0x10 v  UNDER_TIME(v)       under-use time
+0x30C + 0x10 v  VC_CREDIT(v)        far-end credit
+0x400 + 4 s     SLOT_MASK(s)        slot table, 64 entries
+==============  ==================  ==============================================
+
+Here l is the lane (0 to lanes - 1), v the VC (0 to VCs - 1) and s the slot (0 to 63).
+Every other address is unmapped.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+CONFIG (0x000, read-only)
+
+=========  ======  ======  ============  ======================================
+Field      Bits    Access  Reset         Meaning
+=========  ======  ======  ============  ======================================
+LANES      3:0     RO      build         number of lanes (4 large, 1 small)
+DP_WORDS   7:4     RO      build         datapath words per cycle (2 or 1)
+VCS        11:8    RO      build         number of VCs (8 or 2)
+=========  ======  ======  ============  ======================================
+
+IRQ_STATUS (0x004, write one to clear)
+
+A bit is set when its event occurs and stays set until software writes one to it.
+
+================  ======  ======  =====  ===================================================
+Field             Bits    Access  Reset  Set by
+================  ======  ======  =====  ===================================================
+LINK_UP           0       W1C     0      the link came up (``link_up`` rose)
+LINK_DOWN         1       W1C     0      the link went down (``link_up`` fell)
+PEER_RESET        2       W1C     0      a peer reset was seen at link-up
+RETRY             3       W1C     0      a retry episode started at either side
+LANE_FAULT        4       W1C     0      a lane bucket overflow or loss of signal
+CREDIT_VIOLATION  5       W1C     0      a received frame broke the credit rule on any VC
+FRAMES_LOST       6       W1C     0      data or broadcast frames were flushed by a peer reset
+OVERUSE           23:16   W1C     0      bit v: VC v reached its bandwidth credit minimum
+UNDERUSE          31:24   W1C     0      bit v: VC v stayed at its maximum past UNDER_TIME
+================  ======  ======  =====  ===================================================
+
+Bits 15:7 are reserved, and OVERUSE and UNDERUSE have only as many bits as the build has
+VCs.
+
+IRQ_ENABLE (0x008)
+
+======  ======  ======  =====  =====================================================
+Field   Bits    Access  Reset  Meaning
+======  ======  ======  =====  =====================================================
+ENABLE  31:0    RW      0      enable for the IRQ_STATUS bit at the same position
+======  ======  ======  =====  =====================================================
+
+Only the bits defined in IRQ_STATUS can be set. The ``irq`` output is a level, the OR of
+the enabled status bits, and follows IRQ_STATUS and IRQ_ENABLE one cycle later.
+
+LINK_STATUS (0x00C, read-only)
+
+=========  ======  ======  =====  ===================================================
+Field      Bits    Access  Reset  Meaning
+=========  ======  ======  =====  ===================================================
+LINK_UP    0       RO      0      at least one lane is in the transmit mask
+DLL_FRESH  1       RO      1      our data link layer has not exchanged a frame since reset
+TX_MASK    11:8    RO      0      lanes in the transmit mask
+RX_MASK    15:12   RO      0      lanes in the receive mask
+=========  ======  ======  =====  ===================================================
+
+BUCKET (0x010)
+
+The settings apply to every lane.
+
+=======  ======  ======  =====  =====================================================
+Field    Bits    Access  Reset  Meaning
+=======  ======  ======  =====  =====================================================
+INC      3:0     RW      4      added to the bucket for each new receive error
+LIMIT    15:8    RW      31     the lane disconnects when the bucket exceeds this level
+LEAK     27:16   RW      1024   good words received per leak of one
+=======  ======  ======  =====  =====================================================
+
+INIT_TIMEOUT (0x014)
+
+=======  ======  ======  =====  =====================================================
+Field    Bits    Access  Reset  Meaning
+=======  ======  ======  =====  =====================================================
+CYCLES   15:0    RW      8192   cycles allowed from Started to Connected
+=======  ======  ======  =====  =====================================================
+
+SLOT_CTRL (0x018)
+
+=========  ======  ======  =====  ===================================================
+Field      Bits    Access  Reset  Meaning
+=========  ======  ======  =====  ===================================================
+EXTERNAL   0       RW      0      1: the slot advances on each rising edge of
+                                  ``slot_tick``. 0: it advances on the internal timer.
+=========  ======  ======  =====  ===================================================
+
+SLOT_PERIOD (0x01C)
+
+=======  ======  ======  =====  =====================================================
+Field    Bits    Access  Reset  Meaning
+=======  ======  ======  =====  =====================================================
+CYCLES   19:0    RW      31250  core cycles per slot on the internal timer (100 us).
+                                Zero stops the timer.
+=======  ======  ======  =====  =====================================================
+
+SLOT_STATUS (0x020, read-only)
+
+=======  ======  ======  =====  =====================================================
+Field    Bits    Access  Reset  Meaning
+=======  ======  ======  =====  =====================================================
+SLOT     5:0     RO      0      current slot
+=======  ======  ======  =====  =====================================================
+
+Lane registers
+~~~~~~~~~~~~~~
+
+LANE_CTRL(l) (0x100 + 0x20 l)
+
+===========  ======  ======  =====  ===================================================
+Field        Bits    Access  Reset  Meaning
+===========  ======  ======  =====  ===================================================
+LANE_START   0       RW      1      start the lane and keep it running
+AUTO_START   1       RW      0      start the lane when the far end starts it
+===========  ======  ======  =====  ===================================================
+
+With both bits clear an Active lane goes to PrepareStandby.
+
+LANE_STATUS(l) (0x104 + 0x20 l, read-only)
+
+==============  ======  ======  =====  ===================================================
+Field           Bits    Access  Reset  Meaning
+==============  ======  ======  =====  ===================================================
+STATE           3:0     RO      0      initialization state, encoded as below
+RX_INVERTED     4       RO      0      receive polarity is inverted
+FAR_ACTIVE      5       RO      0      Active, and a non-INIT word has been received
+FAR_DLL_FRESH   6       RO      0      DLL-fresh flag of the last INIT3 received
+BUCKET          15:8    RO      0      error bucket level
+==============  ======  ======  =====  ===================================================
+
+STATE values: 0 ColdReset, 1 ClearLine, 2 Disabled, 3 Wait, 4 Started, 5 InvertRxPolarity,
+6 Connecting, 7 Connected, 8 Active, 9 PrepareStandby, 10 LossOfSignal.
+
+Lane counters (read-only, cleared by a write)
+
+=============================  ===============  ===========================================
+Register                       Offset           Counts
+=============================  ===============  ===========================================
+LANE_CODE_ERR(l)               0x108 + 0x20 l   words received with a code error
+LANE_DISP_ERR(l)               0x10C + 0x20 l   words received with a disparity error
+LANE_BUCKET_OVF(l)             0x110 + 0x20 l   error bucket overflows
+LANE_LOS(l)                    0x114 + 0x20 l   losses of signal
+=============================  ===============  ===========================================
+
+Every counter has one field, COUNT in bits 31:0, reset 0.
+
+Link counters
+~~~~~~~~~~~~~
+
+All link counters are read-only, cleared by a write, and have one field, COUNT in bits 31:0,
+reset 0. Each pulse of the named event adds one, except FRAMES_LOST and BC_LOST, which add
+the number of frames reported with the event.
+
+======  ================  ===========================================================
+Offset  Register          Counts
+======  ================  ===========================================================
+0x200   CRC_ERR           received frames with a CRC error
+0x204   SEQ_ERR           received frames with a sequence error
+0x208   FRAME_ERR         framing errors (END without a frame, start inside a frame,
+                          frame too long)
+0x20C   CODE_ERR          error words reaching the data link layer, stripe errors
+                          included
+0x210   STRIPE_ERR        stripe errors seen by the multi-lane layer
+0x214   ALIGN_ERR         ALIGN columns rejected by the multi-lane layer
+0x218   NACK_TX           NACK words sent
+0x21C   NACK_RX           good NACK words received
+0x220   RETRY_TX          resends started by our transmitter
+0x224   RETRY_RX          retry episodes started by our receiver
+0x228   FRAMES_RESENT     frames sent again
+0x22C   FULL_TX           FULL words sent
+0x230   FULL_RX           good FULL words received
+0x234   PEER_RESET        peer resets seen at link-up
+0x238   FRAMES_LOST       unacknowledged frames flushed by a peer reset
+0x23C   BC_LOST           broadcasts discarded by a peer reset
+0x240   FRAMES_OK         frames accepted by the receiver
+0x280   CREDIT_VIOL(v)    at 0x280 + 4 v, received data frames on VC v that broke the
+                          credit rule
+======  ================  ===========================================================
+
+QoS registers
+~~~~~~~~~~~~~
+
+QOS_CTRL(v) (0x300 + 0x10 v)
+
+============  ======  ======  =============  ==============================================
+Field         Bits    Access  Reset          Meaning
+============  ======  ======  =============  ==============================================
+PRIORITY      2:0     RW      7 for VC0,     priority level, 7 is the highest
+                              0 for others
+RESERVATION   15:8    RW      256 / VCs      reserved bandwidth in 1/256 of the link
+                              (32 large,
+                              128 small)
+============  ======  ======  =============  ==============================================
+
+BW_LIMIT(v) (0x304 + 0x10 v)
+
+=======  ======  ======  ======  ====================================================
+Field    Bits    Access  Reset   Meaning
+=======  ======  ======  ======  ====================================================
+MAX      15:0    RW      0x7FFF  bandwidth credit maximum, two's complement
+MIN      31:16   RW      0x8000  bandwidth credit minimum, two's complement
+=======  ======  ======  ======  ====================================================
+
+MIN must be below MAX. The counter is clamped to the new limits at its next update.
+
+UNDER_TIME(v) (0x308 + 0x10 v)
+
+=======  ======  ======  ======  ====================================================
+Field    Bits    Access  Reset   Meaning
+=======  ======  ======  ======  ====================================================
+CYCLES   15:0    RW      0xFFFF  cycles at the maximum before under-use is flagged.
+                                 Zero turns the under-use check off.
+=======  ======  ======  ======  ====================================================
+
+VC_CREDIT(v) (0x30C + 0x10 v, read-only)
+
+=======  ======  ======  =====  =====================================================
+Field    Bits    Access  Reset  Meaning
+=======  ======  ======  =====  =====================================================
+WORDS    11:0    RO      0      words that the far end can still accept on VC v
+=======  ======  ======  =====  =====================================================
+
+Slot table
+~~~~~~~~~~
+
+SLOT_MASK(s) (0x400 + 4 s)
+
+=======  ========  ======  ========  ===================================================
+Field    Bits      Access  Reset     Meaning
+=======  ========  ======  ========  ===================================================
+VCS      VCs-1:0   RW      all ones  bit v set: VC v may start data frames in slot s
+=======  ========  ======  ========  ===================================================
+
+A write reaches the medium access controller on ``slot_wr`` in the cycle after its access
+phase. A read returns a copy kept in the register block. A write to the entry of the
+current slot changes the grants offered from then on, but does not cut a frame in
+progress.

@@ -1,0 +1,3 @@
+sdl_mac_slot.sv
+sdl_mac_bw.sv
+sdl_mac.sv
