@@ -1,0 +1,375 @@
+Multi-lane layer
+================
+
+``sdl_mlane`` sits between the data link layer and the lanes. On the transmit side it
+stripes the word stream of ``sdl_rtx`` over the lanes of the transmit mask, one column (one
+word per lane) every second cycle, and inserts CC and ALIGN columns. On the receive side it
+deskews the lanes on ALIGN columns, destripes them in lane order and hands the words to
+``sdl_rrx``. It also owns the transmit mask, the link state and the DLL-fresh rule that
+decides between a data link reset and a link restart.
+
+.. code-block:: text
+
+   tx_words -> gearbox queue -> column select -> lane_tx_word[NL], tx_strobe
+                                     ^
+   lane_stat -> transmit mask, link state -> mask_change, link_up, dll_reset, link_restart
+                     ^ far mask
+   lane_rx_word[NL] -> classify -> deskew FIFO per lane -> column check -> output queue -> rx_words
+
+The files are listed in ``rtl/mlane.f`` and need ``sdl_pkg`` and ``sdl_ram_1r1w``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``sdl_mlane``
+     - top, status struct, configuration check
+   * - ``sdl_mlane_tx``
+     - gearbox queue, column choice, CC and ALIGN insertion, ``tx_strobe``
+   * - ``sdl_mlane_rx``
+     - word classification, ALIGN column check, deskew control, destriping, output queue
+   * - ``sdl_mlane_deskew``
+     - one deskew FIFO, on ``sdl_ram_1r1w``
+   * - ``sdl_mlane_link``
+     - transmit mask, link state, DLL-fresh flag
+
+Parameters and ports
+--------------------
+
+The only parameter is ``CFG``. NL is ``CFG.num_lanes`` (1 to 4) and DP is
+``CFG.dp_words`` (1 or 2). NL must not exceed 2 x DP, because the receive side delivers at
+most DP words a cycle and every lane brings one word every second cycle. Other values stop
+elaboration. The layer uses the package constants ``CC_INTERVAL`` (500),
+``ALIGN_INTERVAL`` (256) and ``DESKEW_WORDS`` (16).
+
+Every port is on ``clk``. ``rst_n`` is the core reset, active low and asserted
+asynchronously.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``tx_strobe``
+     - out
+     - high every second cycle, common to all lanes, first high in the second cycle after
+       reset
+   * - ``lane_tx_word[NL]``
+     - out
+     - column word per lane, valid in the cycles in which ``tx_strobe`` is high
+   * - ``dll_fresh``
+     - out
+     - DLL-fresh flag, sent by the lanes in INIT3
+   * - ``lane_rx_word[NL]``, ``lane_rx_valid[NL]``, ``lane_rx_err[NL]``
+     - in
+     - received words, at most one per lane and cycle, CC already removed
+   * - ``lane_stat[NL]``
+     - in
+     - lane status, ``state``, ``far_active`` and ``far_dll_fresh`` are used
+   * - ``tx_words[DP]``, ``tx_valid[DP]``
+     - in
+     - transmit beat, valid words contiguous from word 0
+   * - ``tx_ready``
+     - out
+     - the beat is taken in a cycle in which ``tx_ready`` and ``tx_valid[0]`` are high
+   * - ``mask_change``
+     - out
+     - one-cycle pulse in the first cycle with a new transmit mask, ``tx_ready`` is low
+   * - ``rx_words[DP]``, ``rx_valid[DP]``, ``rx_err[DP]``
+     - out
+     - received words in order, valid words contiguous from word 0, no backpressure
+   * - ``frame_accepted``
+     - in
+     - pulse from ``sdl_rrx``, clears the DLL-fresh flag
+   * - ``link_up``
+     - out
+     - at least one lane is in the transmit mask
+   * - ``dll_reset``
+     - out
+     - pulse: reset the data link layer, in the first cycle of ``link_up``
+   * - ``link_restart``
+     - out
+     - pulse: the link came up again without a reset, in the first cycle of ``link_up``
+   * - ``stat``
+     - out
+     - ``sdl_link_stat_t``, see Status
+
+Transmit
+--------
+
+``tx_strobe`` toggles every cycle. A column is chosen in each cycle in which
+``tx_strobe`` is low and is on ``lane_tx_word`` in the next cycle, in which ``tx_strobe``
+is high and the lanes take it. It stays there for two cycles.
+
+Beats from ``sdl_rtx`` enter a gearbox queue of NL + 2 x DP words (8 in the large build, 3
+in the small build). A data column takes its words from the front of the queue and, behind
+them, from the beat taken in the same cycle, so a word can reach the lanes in the cycle
+after it was taken. Words that are not used stay in the queue in order. ``tx_ready`` is a
+register. It is high when the queue will have at least DP free words and the transmit mask
+does not change at the end of the cycle. A full column leaves every second cycle, so the
+layer takes NL words every two cycles: 2 words a cycle with four lanes, one word in two
+with one lane.
+
+The column is chosen in this order:
+
+#. an ALIGN column with ``abort_frame`` set and the new mask, when the transmit mask changes
+   at the end of this cycle;
+#. a CC column, when 499 columns have gone out since the last CC column;
+#. an ALIGN column with ``abort_frame`` set, when the mask changed in a cycle without a
+   column choice;
+#. an ALIGN column with ``abort_frame`` clear, when 255 columns have gone out since the
+   last ALIGN column of any kind;
+#. an ALIGN column with the ``abort_frame`` flag of the word, when the first word waiting
+   is a CW_ALIGN word from ``sdl_rtx`` (the word is used up);
+#. a data column.
+
+So a CC column is the 500th column, one column later for each abort ALIGN of a mask change
+that takes its place, within the 512 columns that the far elastic buffer needs. An ALIGN
+column is the 256th column at the latest, the 257th when it meets a CC column.
+
+A data column takes the waiting words in order up to the first CW_ALIGN word, at most one
+for each lane of the transmit mask. The k-th word goes to the k-th lane of the mask in
+ascending lane order. Mask lanes without a word, and all lanes outside the mask, carry
+IDLE. A CW_ALIGN word from ``sdl_rtx`` therefore ends the column in progress (padded with
+IDLE) and becomes the next ALIGN column, in stream order. Only its ``abort_frame`` field is
+used.
+
+CC and ALIGN columns carry the same word on every lane, also on lanes outside the mask,
+because the far elastic buffer of every lane needs CC and the far receiver also looks for
+ALIGN words on lanes that are about to join. A lane that is not Active sends its own words
+and ignores ``lane_tx_word``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Value
+   * - IDLE
+     - ``cw_word(CW_IDLE, 0)``
+   * - CC
+     - ``cw_word(CW_CC, 0)``
+   * - ALIGN
+     - ``cw_word_crc8(CW_ALIGN, p[7:0])`` with ``p.mask`` = transmit mask (lanes NL and
+       above zero), ``p.abort_frame`` as above, ``p.zero`` = 0, and CRC-8 in character 3
+
+When the transmit mask changes, the words in the queue and the beat taken in that cycle
+are dropped, the mask is switched, and the next column is the abort ALIGN with the new
+mask. ``mask_change`` is high in the first cycle with the new mask, and ``tx_ready`` is
+low in that cycle, so ``sdl_rtx`` can rewind before it offers the next beat. Words already
+on the lanes are not recalled. A change to an empty mask (link down) also sends the abort
+ALIGN, with mask 0.
+
+Transmit mask and link state
+----------------------------
+
+A lane is Active when ``lane_stat.state`` is Active. The mask is a register and changes
+one cycle after its cause.
+
+- A lane enters the mask when it is Active, ``far_active`` is set, and it is not blocked.
+- A lane leaves the mask in the cycle after it leaves Active.
+- A lane leaves the mask when a good far ALIGN column (see Receive) no longer names it
+  after an earlier good far ALIGN column named it while the lane was Active. The lane is
+  then blocked until it leaves Active, so it returns only after it has initialized again.
+  Lanes that the far end has not yet named are never dropped this way. This covers the
+  start of the link, when no ALIGN has been received yet, and the time after a rejoin,
+  when the far end may still send ALIGN columns with its old mask.
+
+``link_up`` is high while the mask is not empty. In the cycle in which ``link_up`` rises:
+
+- ``dll_reset`` pulses if our DLL-fresh flag is set, or if ``far_dll_fresh`` is set on any
+  lane entering the mask in that change. Both ends apply the same rule, so both reset their
+  data link layers and their sequence numbers stay equal. ``stat.ev_peer_reset`` pulses
+  with it when the far flag was set.
+- Otherwise ``link_restart`` pulses if the link has been up before since reset.
+- At the first link-up after reset our flag is still set, so the first link-up always
+  gives ``dll_reset``.
+
+The DLL-fresh flag is set by reset and cleared by ``frame_accepted``. Nothing else sets it
+again, and ``dll_reset`` does not change it.
+
+Receive
+-------
+
+Every word a lane delivers is classified on entry and written with its class into that
+lane's deskew FIFO. The FIFO holds 16 words (``DESKEW_WORDS``) in an ``sdl_ram_1r1w`` of 41
+bits, plus the head word in the RAM read register. A FIFO is emptied while its lane is not
+Active. A word written in cycle t is at the head in cycle t + 2. A word that finds the FIFO
+full is dropped, and if the lane is in the receive mask one error word is sent at the next
+opportunity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Words
+   * - good ALIGN
+     - ALIGN control word without a code error and with a good CRC-8
+   * - ALIGN
+     - ALIGN control word, good or not
+   * - hold
+     - a word whose character 1 is the ALIGN type character (not K), or an error word,
+       because either can be a damaged ALIGN
+   * - error
+     - a word with ``lane_rx_err``, or K28.7 in character 0 with a type character that is
+       not in the table
+   * - fill
+     - IDLE, CC, INIT1, INIT2, INIT3, STANDBY and LOS control words, removed
+
+The receive mask (``stat.rx_mask``) is the far end's transmit mask, taken from good ALIGN
+columns. The reading lanes are the lanes of the receive mask that are Active and not
+stalled. They are read in lockstep, so their heads always belong to one column. A lane
+outside the reading lanes drains its FIFO every cycle, but keeps a good ALIGN that names
+that lane at its head for up to 20 cycles, because the word can belong to a column that
+adds the lane.
+
+Column check
+~~~~~~~~~~~~
+
+The reference ALIGN is the head of the lowest reading lane that holds a good ALIGN, or if
+there is none, the lowest other lane holding a good ALIGN that names it. Its mask is the
+reference mask. A column is complete when the reference mask names only lanes below NL and
+every lane it names is Active and holds a good ALIGN with the same mask and the same
+``abort_frame``. Alignment and the receive mask are taken only from a complete column. In
+every other case the layer keeps the mask and alignment it has.
+
+Each cycle takes exactly one of these actions, the first that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Condition
+     - Effect
+   * - consume
+     - the column is complete
+     - pops the named lanes and every reading lane with a hold word, and other lanes whose
+       good ALIGN matches. The receive mask becomes the reference mask and stalled flags
+       clear. If ``abort_frame`` is set, one CW_ALIGN word (the reference word) is sent.
+   * - wait
+     - every reading lane has a hold word, at least one is an ALIGN, the column is not
+       complete only because named lanes outside the reading lanes have no matching ALIGN
+       yet, and the wait has lasted less than 20 cycles
+     - nothing is popped
+   * - bad column
+     - every reading lane has a hold word, at least one is an ALIGN, and neither of the
+       above
+     - pops all reading lanes together (alignment is kept) and sends one error word
+   * - slip
+     - some reading lanes hold a good ALIGN and the others do not hold, for less than 20
+       cycles, and every reading lane without a hold word has a head
+     - pops the reading lanes without a hold word and sends one error word. This moves the
+       late lanes up to the early ones.
+   * - release
+     - as slip, but for 20 cycles
+     - pops the reading lanes with a hold word and sends one error word
+   * - data
+     - none of the above and every reading lane has a head
+     - pops all reading lanes and destripes the column
+
+A new wait or slip starts its 20 cycles again. In a data column the lanes of the receive
+mask are taken in ascending lane order. Fill words are removed. An error word or an ALIGN
+word in a data column is sent as an error word with the lane's word. Other words are sent
+unchanged. A data column in which a lane of the receive mask is not Active or is stalled
+is replaced by one error word with zero data, so the lanes that do deliver can work off
+their backlog at one column a cycle. A column is popped only when the output queue has room for
+NL + 1 words.
+
+A reading lane is stalled when it has no head word while another reading lane holds 14 or
+more words, outside a wait, slip or release. It then gives error words until the next
+complete column. This keeps a lane that has stopped delivering, but is still Active, from
+blocking the other lanes and the ALIGN column that drops it.
+
+The hold limit of 20 cycles covers a skew of 8 words between lanes (16 cycles) plus the
+pipeline. More skew than this can make a column fail to complete, and the lanes are then
+read at the alignment they had.
+
+Output
+~~~~~~
+
+Words leave through an output queue of 2 x (NL + 1) words (10 in the large build, 4 in the
+small one), DP words a cycle from the front, in order. An error word has ``rx_err`` set.
+One error word for a FIFO overflow is placed after the words of the column of that cycle.
+``sdl_rrx`` treats every error word like a code error. CW_ALIGN words are sent only for
+complete columns with ``abort_frame`` set, and never with ``rx_err``.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``link_up``
+     - same as the port
+   * - ``dll_fresh``
+     - DLL-fresh flag
+   * - ``tx_mask``
+     - transmit mask, lanes NL and above zero
+   * - ``rx_mask``
+     - receive mask from the last complete ALIGN column, lanes NL and above zero
+   * - ``ev_peer_reset``
+     - pulse with ``dll_reset`` when a lane entering the mask had ``far_dll_fresh`` set
+   * - ``ev_stripe_err``
+     - pulse in the cycle after the layer made an error word itself (bad column, slip,
+       release, overflow, missing lane) or a lane became stalled
+   * - ``ev_align_err``
+     - pulse in the cycle after a bad column or a release
+
+Resets
+------
+
+While ``rst_n`` is low, ``tx_ready``, ``rx_valid``, ``mask_change``, ``link_up``,
+``dll_reset`` and ``link_restart`` are low, ``lane_tx_word`` is IDLE on every lane, both
+masks are empty and the DLL-fresh flag is set. After release the first column is chosen in
+the first cycle. Reset of one lane's receive side is seen only through its ``lane_stat``.
+
+Latency and throughput
+----------------------
+
+These are design values, by construction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Cycles
+     - Budget
+   * - beat taken in cycle t to the cycle in which the lanes take the word (queue empty)
+     - 1 or 2, by ``tx_strobe`` phase
+     - 4 together with the lane's 2
+   * - ``lane_rx_valid`` in cycle t to ``rx_valid`` (no skew, no hold)
+     - 3
+     - 3
+
+A CC or ALIGN column in front adds two cycles on the transmit side. Skew adds its own
+length on the receive side, because columns wait for the last lane. Throughput is one
+column every two cycles, less one column in 256 for ALIGN and one in 500 for CC.
+
+Assertions
+----------
+
+Each file ends with concurrent assertions. They check that the gearbox queue and the output
+queue never overflow and a column takes only words that are there, that ``tx_valid`` and
+``rx_valid`` are contiguous, that ``tx_strobe`` alternates, that a due CC column is sent,
+that ``tx_ready`` is low with ``mask_change``, that the transmit mask names only lanes that
+were Active and no blocked lane, that ``link_up`` follows the mask, that ``dll_reset`` and
+``link_restart`` come only at a link-up and never together, that at most one column action
+happens per cycle, that only FIFOs with a head word are popped, and that FIFO pointers and
+hold timers stay in range.
+
+Limits
+------
+
+- Two faults close together can cost an ALIGN column, for example a lane that slipped and
+  a damaged word at its ALIGN. The lanes are then read at the old alignment until the next
+  complete column, which comes within 256 columns or with the next resend.
+- A column is never complete while the reference mask names a lane that is not Active
+  here. The far end then learns of the loss from our own ALIGN columns and drops the lane.
+- A data word whose character 1 happens to equal the ALIGN type character is a hold word.
+  That only matters in a column that also holds a good ALIGN, which is a misaligned column
+  anyway.
+- A good ALIGN column with an empty mask is complete. It sets an empty receive mask and
+  drops every lane that the far end had named.
