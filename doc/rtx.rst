@@ -1,0 +1,301 @@
+Data link layer, transmit side
+==============================
+
+``sdl_rtx`` turns the TX VC buffers, the FCT requests, the broadcast port and the receive
+side's ACK and NACK requests into one word stream of DP words per cycle for ``sdl_mlane``.
+It numbers and protects every frame, keeps the three retry buffers, releases them on
+cumulative ACKs and resends on NACK. The stream runs without gaps between frames as long as
+``tx_ready`` is high and something is ready.
+
+The unit is built from four modules:
+
+- ``sdl_rtx`` wires the others together.
+- ``sdl_rtx_frame`` is the word scheduler. It chooses the next frame, builds start words,
+  END words and CRCs, places NACK, ACK, FULL and broadcast words, owns the polarity, the
+  next D number and the allocation pointer of the data retry buffer, and holds the output
+  stage.
+- ``sdl_rtx_retry`` holds the data retry buffer, the D frame descriptors (which also serve
+  as the FCT retry buffer), the cumulative release of space D and the resend fetch.
+- ``sdl_rtx_bcast`` holds the B window, the broadcast retry buffer and the broadcast frame
+  builder.
+
+Ports
+-----
+
+DP is ``CFG.dp_words`` (1 or 2). All ports are on ``clk``. "Same cycle" means the output
+is combinational from the request shown in that cycle and the unit's registers.
+
+======================  ======  ====================  ================================================
+Port                    Dir     Type                  Meaning
+======================  ======  ====================  ================================================
+``tx_words``            out     DP x ``sdl_word_t``   beat to ``sdl_mlane``, registered
+``tx_valid``            out     DP bits               words of the beat, contiguous from word 0
+``tx_ready``            in      1 bit                 beat taken
+``mask_change``         in      1 bit                 pulse, transmit mask changed (``tx_ready`` low)
+``link_up``             in      1 bit                 link is up
+``dll_reset``           in      1 bit                 pulse, reset the data link layer
+``grant``               in      ``sdl_grant_t``       next data frame offered by ``sdl_mac``
+``grant_take``          out     1 bit                 same cycle: SDF of ``grant`` loaded
+``refund``              out     ``sdl_vc_words_t``    registered: words of a started frame not sent
+``frame_done``          out     ``sdl_vc_words_t``    registered: END of a first transmission loaded
+``retry_free_words``    out     12 bits               registered: free data retry space in words
+``slot_cut``            in      1 bit                 pulse, a new slot has begun
+``slot_mask``           in      8 bits                VCs allowed in the current slot
+``txb_vc``              out     3 bits                registered: VC whose head words are shown
+``txb_take``            out     2 bits                same cycle: words taken from the head, 0 to DP
+``txb_words``           in      DP x ``sdl_word_t``   head words of ``txb_vc``
+``txb_avail``           in      DP bits               head words present, contiguous from word 0
+``txb_commit``          out     ``sdl_vc_words_t``    registered: free these words, first END loaded
+``txb_rollback_valid``  out     1 bit                 registered: unsent words go back to the head
+``txb_rollback_vc``     out     3 bits                VC of the rollback
+``fct_req``             in      ``sdl_fct_t``         FCT to send
+``fct_take``            out     1 bit                 same cycle: SFCT of ``fct_req`` loaded
+``bc_req``              in      ``sdl_bc_req_t``      broadcast to send (``delayed`` ignored)
+``bc_take``             out     1 bit                 same cycle: broadcast accepted
+``ack_rx``              in      ``sdl_ack_t``         good ACK received
+``nack_rx``             in      ``sdl_nack_t``        good NACK received
+``full_rx``             in      1 bit                 good FULL received, not used here
+``ack_req``             in      ``sdl_ack_req_t``     ACK and NACK words wanted by ``sdl_rrx``
+``ack_sent``            out     ``sdl_ack_sent_t``    same cycle: word built from ``ack_req`` loaded
+``ev``                  out     ``sdl_rtx_ev_t``      registered event pulses
+======================  ======  ====================  ================================================
+
+``txb_words`` and ``txb_avail`` must follow ``txb_vc`` in the same cycle, and a take in
+cycle t must show the next head words in cycle t + 1. The VC buffer may offer fewer words
+than DP at any time, and the frame then waits. ``txb_vc`` shows the VC of the first
+transmission that is taking words and otherwise ``grant.vc``, so a new frame can take its
+first payload word in the beat of its SDF.
+
+A beat is loaded into a two-beat output stage and every choice depends on registered state,
+``ack_req``, ``grant``, ``fct_req``, ``bc_req`` and the head words, never on ``tx_ready``. A
+beat on ``tx_words`` stays unchanged until it is taken, except that ``mask_change`` and
+``dll_reset`` empty the output stage.
+
+Word stream
+-----------
+
+Frames are as in the specification: data (SDF, 1 to 64 payload words, END), broadcast
+(SBF, 2 payload words, END), FCT (SFCT, END) and idle (SIF, END). The broadcast's 8 bytes go
+out in order, bytes 0 to 3 as the first payload word (``data[31:0]`` of ``bc_req``) and
+bytes 4 to 7 as the second, all with K flags clear. Parameter fields are the package's
+``sdl_*_param_t`` layouts. CRC-16 and CRC-8 are computed as each start word, END, ACK, NACK,
+FULL or ALIGN is built, so a resend carries the current polarity and a new CRC.
+
+Each beat is filled in this order, up to DP words:
+
+1. a NACK word, when ``ack_req.nack_pending`` is set and at least 16 words of the stream
+   have been loaded since the previous NACK word;
+2. one ACK word, when ``ack_req.d_pending`` or ``ack_req.b_pending`` is set and at least 16
+   words have been loaded since the previous ACK word. When both are pending the space not
+   acknowledged last goes first;
+3. a FULL word, when the FULL condition holds and at least 64 words have been loaded since
+   the previous FULL word;
+4. broadcast frame words;
+5. words of the main stream, that is data, FCT and idle frames and the ALIGN word.
+
+The nesting is narrower than the specification allows:
+
+- NACK, ACK and FULL are never placed inside a broadcast frame. They wait for its END,
+  which is at most three words away.
+- A broadcast frame starts only between two main-stream frames or between two words of a
+  data frame. It never starts inside an FCT or idle frame. A broadcast of the new polarity
+  inside an FCT or idle frame of the old polarity would end the far end's wait for the new
+  polarity before that frame closes, and the far end would then see a sequence error and a
+  second retry episode.
+- After a NACK of the other polarity no broadcast frame starts until the ALIGN word has
+  been loaded.
+
+``ack_sent`` pulses in the cycle the ACK or NACK word is loaded, so the numbers sent are
+those shown on ``ack_req`` in that cycle. The 16-word gap is counted over words loaded
+into the output stage. The ACK and FULL gaps restart from zero at ``mask_change`` and
+while ``link_up`` is low, because the multi-lane layer drops words that were already
+loaded.
+
+Main stream
+-----------
+
+At most one start word is placed per beat. The next frame is chosen in this order:
+
+1. the ALIGN word, after a NACK of the other polarity;
+2. the next resent frame, while a resend is under way (the stream waits if its descriptor
+   or words have not been fetched yet);
+3. an FCT, when ``fct_req.valid`` is set and the D window has room;
+4. a new data frame, when ``grant.valid`` is set with a nonzero length, the D window has
+   room and the data retry buffer has at least ``ceil(grant.len / DP)`` free entries;
+5. an idle frame, when nothing above is ready and the broadcast side has nothing queued
+   or being fetched.
+
+A frame that starts from ``grant``, ``fct_req`` or the resend queue is fixed at its start
+word. The grant and the FCT request are sampled in that cycle, and ``grant_take`` or
+``fct_take`` pulses with it. Payload words of a first transmission come from the VC buffer
+head, those of a resend from the resend queue, and a frame waits while its source is empty.
+
+The ALIGN word is ``cw_word_crc8`` of ALIGN with ``abort_frame`` set and a zero mask.
+``sdl_mlane`` replaces it by an ALIGN column with the current mask.
+
+An idle frame carries the current polarity, ``last_d`` equal to the next D number less one
+and ``last_b`` equal to the number of the last SBF loaded.
+
+Sequence numbers and windows
+----------------------------
+
+Both spaces start at number 0 with polarity 0, and the acknowledged numbers start at 127.
+
+- A new data frame or FCT takes the next D number when its start word is loaded.
+- A broadcast takes the next B number when ``bc_take`` pulses, which needs ``bc_req.valid``,
+  ``link_up`` and room in the B window, and no NACK, mask change or DLL reset in the cycle.
+- The D window is full at 63 unacknowledged frames and the B window at 4. A D number counts
+  as unacknowledged from its start word until an ACK or NACK covers it.
+
+Data retry buffer
+-----------------
+
+The buffer is one ``sdl_ram_1rw`` of ``CFG.retry_words / DP`` entries of DP words. A data
+frame is given ``ceil(len / DP)`` entries from the allocation pointer when its SDF is
+loaded, so every frame starts on an entry boundary. Its payload is gathered into entries
+and written as each entry fills, the last, partly used entry when END is loaded. The
+payload passes a register stage and the write itself is registered, so an entry reaches the
+RAM two cycles after its last word was loaded. Writes take the port, and the resend fetch
+reads only in cycles without a write.
+A frame cut by a slot change keeps its whole allocation until it is acknowledged.
+
+``retry_free_words`` is the number of free entries times DP. It is a register that
+already counts the allocation made in its cycle, so a frame of that many words always
+fits. A grant whose length does not fit waits, and FULL is sent while it waits.
+
+Each D number has a descriptor (FCT or data, VC, multiplier, first entry) written when its
+start word is loaded, a length written when the END of a data frame is loaded, and a second
+copy of the first entry for the release path. The tables have 64 entries indexed by the low
+six bits of the number. They are flip-flop arrays behind ``sdl_ram_1r1w``.
+
+Release
+-------
+
+An ACK for space D whose number lies between the acknowledged number plus one and the next
+D number less one acknowledges every D frame up to it. A NACK of the other polarity does the
+same with its ``last_d``, and when both come in one cycle the later number wins. Any other
+number is ignored. The acknowledged number moves at the end of that cycle. The buffer's
+release point follows one cycle later, once the first entry of the oldest frame still held
+has been read, and ``retry_free_words`` shows the release three cycles after the ACK
+arrives. The free space used for the fit check of a grant is the same register, so a grant
+may wait up to three cycles longer than the space itself.
+
+An ACK for space B in the same range of the B window releases B frames the same way, at the
+end of its cycle.
+
+FULL
+----
+
+The FULL condition holds in a cycle when any of these is true:
+
+- ``grant.valid`` is set and the D window is full or the grant does not fit;
+- ``fct_req.valid`` is set and the D window is full;
+- ``bc_req.valid`` is set and the B window is full;
+- the free space is less than 64 words and at least one D frame is unacknowledged, which
+  covers a waiting frame that ``sdl_mac`` shortened to the free space.
+
+``full_rx`` needs no action here, because ``sdl_rrx`` answers it with ACKs.
+
+Retry
+-----
+
+A NACK whose polarity equals ours is ignored, its number included. A NACK of the other
+polarity in cycle n acts as follows.
+
+- No beat is loaded in cycle n. At its end the polarity flips, D frames up to ``last_d``
+  are released and the data frame in progress is dropped. An FCT or idle frame whose END
+  is still to come keeps it and sends it first.
+- A dropped first transmission is rolled back: ``txb_rollback_valid`` and a ``refund`` of
+  its whole length pulse in cycle n + 1, and its D number and retry space are reclaimed.
+- The ALIGN word is loaded in cycle n + 1 unless a kept END, the rest of a broadcast frame
+  or NACK, ACK and FULL words come first. With ``tx_ready`` high it is on ``tx_words`` in
+  cycle n + 2.
+- The resend sends every D frame from the acknowledged number plus one up to the next D
+  number less one, data and FCT frames merged in number order, with the new polarity. The
+  broadcast side refetches every unacknowledged B frame. A broadcast frame already started
+  is finished first, with the old polarity, and is sent again later.
+- Every broadcast in the B window at the NACK, sent or not, carries the delayed flag from
+  then on, and so does every broadcast accepted while the episode lasts. The episode lasts
+  until the ALIGN word has been loaded and the last resent frame has started.
+- A further NACK of the other polarity during the resend starts a new episode from its own
+  acknowledgment point in the same way.
+
+New data frames and FCTs start only after the last resent frame has started.
+
+Mask change
+-----------
+
+``mask_change`` in cycle m empties the output stage and drops the frame in progress,
+whatever its kind, rolling back a first transmission as above. Both spaces rewind to their
+oldest unacknowledged frame without a change of polarity and without an ALIGN word of ours,
+because ``sdl_mlane`` sends its own ALIGN column with ``abort_frame``. A broadcast frame in
+progress is dropped and sent again. The far end drops the copies that it already has as
+duplicates. Broadcasts in the B window at a mask change are marked delayed, as at a NACK.
+``sdl_mlane`` changes the mask, and pulses ``mask_change``, when the link goes down and
+when it comes up again, so a frame cut short by an outage is always sent again whole.
+
+Slot cut
+--------
+
+``slot_cut`` is held until it can act. It ends a first transmission in its payload whose
+VC is not set in ``slot_mask`` once at least one payload word has been loaded, and END goes
+out in the next main-stream slot. The frame's length becomes the words sent, which
+``txb_commit`` and ``frame_done`` report, and ``refund`` returns the rest of the granted
+length in the same cycle as them. The held cut is dropped after a beat in which no first
+transmission was in its payload. Resends are never cut.
+
+Link down and DLL reset
+-----------------------
+
+While ``link_up`` is low no beat is loaded and no broadcast is accepted. The stream, with
+any frame in progress, continues where it stopped when the link comes back, and the far
+end's NACK then starts an episode as usual.
+
+``dll_reset`` empties the output stage and all three retry buffers and returns every
+number, both windows and the polarity to their initial values. The data frame in progress
+is dropped without a rollback or refund, because the VC buffers and the MAC reset their
+own state on the same pulse. ``ev.lost_frames`` reports the unacknowledged D and B frames
+that were flushed, with ``ev.ev_lost_valid``, in the next cycle.
+
+Events
+------
+
+All events are registered pulses, one cycle after their cause.
+
+=====================  ==================================================================
+Field                  Cause
+=====================  ==================================================================
+``ev_nack_rx``         any good NACK received
+``ev_episode``         NACK of the other polarity, a retry episode starts
+``ev_frame_resent``    start word of a resent D frame loaded
+``ev_full_tx``         FULL word loaded
+``ev_lost_valid``      ``dll_reset``, with ``lost_frames`` set to the frames flushed
+=====================  ==================================================================
+
+Latency
+-------
+
+These figures follow from the pipeline, with ``tx_ready`` high. They have not yet been
+measured by a committed test.
+
+- Grant to SDF on ``tx_words``: one cycle when the main stream is between frames, since
+  the SDF is loaded in the cycle the grant is seen. An idle frame in front adds up to two.
+- ``bc_req`` to SBF on ``tx_words``: the broadcast is accepted in its first cycle, read from
+  the buffer in the next, queued as a frame in the one after and loaded behind the word in
+  flight, about five cycles in all in the large build. In the small build a single word in
+  front (a pending END, ACK or FULL) costs a cycle each.
+- NACK arrival to ALIGN on ``tx_words``: two cycles, more when a kept END or the rest of a
+  broadcast frame stands in front.
+- ``ack_req.nack_pending`` to NACK on ``tx_words``: one cycle, more while a broadcast frame
+  is being sent or within 16 words of the previous NACK.
+
+Assertions
+----------
+
+Each module ends with concurrent assertions. They check that both windows are never
+exceeded, that a retry buffer write lands only in allocated space, that the retry RAM is
+never read and written in one cycle, that grants, FCTs and broadcasts are taken only while
+offered and words only while available, that ``tx_valid`` is contiguous and an offered beat
+stays unchanged until taken, that the frame, word and broadcast queues never overflow or
+underflow, that frames are allocated in number order, and that no broadcast frame starts
+inside an FCT or idle frame.

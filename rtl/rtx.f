@@ -1,0 +1,4 @@
+sdl_rtx_bcast.sv
+sdl_rtx_retry.sv
+sdl_rtx_frame.sv
+sdl_rtx.sv

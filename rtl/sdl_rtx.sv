@@ -1,0 +1,266 @@
+// Data link layer, transmit side.
+module sdl_rtx
+  import sdl_pkg::*;
+#(
+    parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
+    localparam int unsigned NL = CFG.num_lanes,
+    localparam int unsigned DP = CFG.dp_words,
+    localparam int unsigned NV = CFG.num_vcs
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // multi-lane
+    output sdl_word_t [DP-1:0] tx_words,
+    output logic      [DP-1:0] tx_valid,
+    input  logic               tx_ready,
+    input  logic               mask_change,
+    input  logic               link_up,
+    input  logic               dll_reset,
+
+    // mac
+    input  sdl_grant_t                  grant,
+    output logic                        grant_take,
+    output sdl_vc_words_t               refund,
+    output sdl_vc_words_t               frame_done,
+    output logic          [  LEN_W+4:0] retry_free_words,
+    input  logic                        slot_cut,
+    input  logic          [MAX_VCS-1:0] slot_mask,
+
+    // vcb transmit buffers
+    output logic          [VC_W-1:0] txb_vc,
+    output logic          [     1:0] txb_take,
+    input  sdl_word_t     [  DP-1:0] txb_words,
+    input  logic          [  DP-1:0] txb_avail,
+    output sdl_vc_words_t            txb_commit,
+    output logic                     txb_rollback_valid,
+    output logic          [VC_W-1:0] txb_rollback_vc,
+
+    // vcb flow control tokens and broadcasts
+    input  sdl_fct_t    fct_req,
+    output logic        fct_take,
+    input  sdl_bc_req_t bc_req,
+    output logic        bc_take,
+
+    // rrx
+    input  sdl_ack_t      ack_rx,
+    input  sdl_nack_t     nack_rx,
+    input  logic          full_rx,
+    input  sdl_ack_req_t  ack_req,
+    output sdl_ack_sent_t ack_sent,
+    output sdl_rtx_ev_t   ev
+);
+
+  localparam int unsigned ENTRIES = CFG.retry_words / CFG.dp_words;
+  localparam int unsigned PTR_W = $clog2(ENTRIES) + 1;
+  localparam int unsigned RQ_PTR_W = $clog2(4 * DP) + 1;
+  localparam int unsigned BQ_PTR_W = 4;
+
+  // A FULL word needs no action here, because the receive side answers it with ACKs.
+  logic unused_full_rx;
+  assign unused_full_rx = full_rx;
+
+  // SCHEDULER TO RETRY BUFFERS
+  logic                     pol;
+  logic                     episode;
+  logic                     abort;
+  logic                     nack_act;
+  logic      [   SEQ_W-1:0] d_next;
+  logic      [   PTR_W-1:0] head;
+  logic      [   SEQ_W-1:0] acked;
+  logic      [   PTR_W-1:0] tail;
+
+  logic                     alloc_valid;
+  logic                     alloc_fct;
+  logic      [    VC_W-1:0] alloc_vc;
+  logic      [  MULT_W-1:0] alloc_mult;
+  logic      [   SEQ_W-1:0] alloc_seq;
+  logic      [   PTR_W-1:0] alloc_base;
+  logic                     wr_count_valid;
+  logic      [         1:0] wr_count;
+  logic                     wr_end;
+  logic                     wr_abort;
+  logic      [   SEQ_W-1:0] wr_seq;
+  logic      [   LEN_W-1:0] wr_len;
+
+  logic                     rs_active;
+  logic                     rs_frame_valid;
+  logic                     rs_fct;
+  logic      [    VC_W-1:0] rs_vc;
+  logic      [  MULT_W-1:0] rs_mult;
+  logic      [   LEN_W-1:0] rs_len;
+  logic      [   SEQ_W-1:0] rs_seq;
+  logic                     rs_frame_pop;
+  sdl_word_t [      DP-1:0] rs_words;
+  logic      [RQ_PTR_W-1:0] rs_count;
+  logic      [         1:0] rs_pop;
+
+  sdl_word_t [      DP-1:0] bw_words;
+  logic      [BQ_PTR_W-1:0] bw_count;
+  logic      [         1:0] bw_phase;
+  logic      [         1:0] bw_pop;
+  logic      [   SEQ_W-1:0] b_last_sent;
+  logic                     b_busy;
+  logic                     b_wait_full;
+  logic      [   SEQ_W-1:0] b_outstanding;
+
+  // SCHEDULER
+  sdl_rtx_frame #(
+      .CFG(CFG)
+  ) u_frame (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tx_words          (tx_words),
+      .tx_valid          (tx_valid),
+      .tx_ready          (tx_ready),
+      .mask_change       (mask_change),
+      .link_up           (link_up),
+      .dll_reset         (dll_reset),
+      .grant             (grant),
+      .grant_take        (grant_take),
+      .refund            (refund),
+      .frame_done        (frame_done),
+      .retry_free_words  (retry_free_words),
+      .slot_cut          (slot_cut),
+      .slot_mask         (slot_mask),
+      .txb_vc            (txb_vc),
+      .txb_take          (txb_take),
+      .txb_words         (txb_words),
+      .txb_avail         (txb_avail),
+      .txb_commit        (txb_commit),
+      .txb_rollback_valid(txb_rollback_valid),
+      .txb_rollback_vc   (txb_rollback_vc),
+      .fct_req           (fct_req),
+      .fct_take          (fct_take),
+      .nack_valid        (nack_rx.valid),
+      .nack_pol          (nack_rx.pol),
+      .ack_req           (ack_req),
+      .ack_sent          (ack_sent),
+      .pol               (pol),
+      .episode           (episode),
+      .abort             (abort),
+      .nack_act          (nack_act),
+      .d_next            (d_next),
+      .head              (head),
+      .acked             (acked),
+      .tail              (tail),
+      .alloc_valid       (alloc_valid),
+      .alloc_fct         (alloc_fct),
+      .alloc_vc          (alloc_vc),
+      .alloc_mult        (alloc_mult),
+      .alloc_seq         (alloc_seq),
+      .alloc_base        (alloc_base),
+      .wr_count_valid    (wr_count_valid),
+      .wr_count          (wr_count),
+      .wr_end            (wr_end),
+      .wr_abort          (wr_abort),
+      .wr_seq            (wr_seq),
+      .wr_len            (wr_len),
+      .rs_active         (rs_active),
+      .rs_frame_valid    (rs_frame_valid),
+      .rs_fct            (rs_fct),
+      .rs_vc             (rs_vc),
+      .rs_mult           (rs_mult),
+      .rs_len            (rs_len),
+      .rs_seq            (rs_seq),
+      .rs_frame_pop      (rs_frame_pop),
+      .rs_words          (rs_words),
+      .rs_count          (rs_count),
+      .rs_pop            (rs_pop),
+      .bw_words          (bw_words),
+      .bw_count          (bw_count),
+      .bw_phase          (bw_phase),
+      .bw_pop            (bw_pop),
+      .b_last_sent       (b_last_sent),
+      .b_busy            (b_busy),
+      .b_wait_full       (b_wait_full),
+      .b_outstanding     (b_outstanding),
+      .ev                (ev)
+  );
+
+  // DATA AND FCT RETRY
+  sdl_rtx_retry #(
+      .CFG(CFG)
+  ) u_retry (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (dll_reset),
+      .rewind        (abort && !dll_reset),
+      .nack_valid    (nack_act),
+      .nack_last_d   (nack_rx.last_d),
+      .ack_rx        (ack_rx),
+      .d_next        (d_next),
+      .head          (head),
+      .acked         (acked),
+      .tail          (tail),
+      .alloc_valid   (alloc_valid),
+      .alloc_fct     (alloc_fct),
+      .alloc_vc      (alloc_vc),
+      .alloc_mult    (alloc_mult),
+      .alloc_seq     (alloc_seq),
+      .alloc_base    (alloc_base),
+      .wr_count_valid(wr_count_valid),
+      .wr_count      (wr_count),
+      .wr_words      (txb_words),
+      .wr_end        (wr_end),
+      .wr_abort      (wr_abort),
+      .wr_seq        (wr_seq),
+      .wr_len        (wr_len),
+      .rs_active     (rs_active),
+      .rs_frame_valid(rs_frame_valid),
+      .rs_fct        (rs_fct),
+      .rs_vc         (rs_vc),
+      .rs_mult       (rs_mult),
+      .rs_len        (rs_len),
+      .rs_seq        (rs_seq),
+      .rs_frame_pop  (rs_frame_pop),
+      .rs_words      (rs_words),
+      .rs_count      (rs_count),
+      .rs_pop        (rs_pop)
+  );
+
+  // BROADCAST RETRY
+  sdl_rtx_bcast #(
+      .CFG(CFG)
+  ) u_bcast (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .bc_req     (bc_req),
+      .bc_take    (bc_take),
+      .enable     (link_up && !abort && !dll_reset),
+      .pol        (pol),
+      .episode    (episode),
+      .rewind     (abort && !dll_reset),
+      .drop_open  (mask_change),
+      .flush      (dll_reset),
+      .ack_rx     (ack_rx),
+      .bw_words   (bw_words),
+      .bw_count   (bw_count),
+      .bw_phase   (bw_phase),
+      .bw_pop     (bw_pop),
+      .last_sent  (b_last_sent),
+      .busy       (b_busy),
+      .wait_full  (b_wait_full),
+      .outstanding(b_outstanding)
+  );
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (DP == 1 || DP == 2) && NV >= 1 && NV <= MAX_VCS && NL >= 1 && NL <= MAX_LANES
+      && ENTRIES == 2 ** $clog2(
+      ENTRIES
+  ))
+  else $error("sdl_rtx: unsupported configuration");
+
+  a_grant_vc :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_take |-> 32'(grant.vc) < NV)
+  else $error("sdl_rtx: grant for a VC outside the build");
+
+  a_one_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) !(grant_take && fct_take))
+  else $error("sdl_rtx: two frames started in one beat");
+`endif
+
+endmodule

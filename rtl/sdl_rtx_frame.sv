@@ -1,0 +1,791 @@
+// Transmit word scheduler: frame building, CRC, numbering, nesting and the output stage.
+module sdl_rtx_frame
+  import sdl_pkg::*;
+#(
+    parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
+    localparam int unsigned DP = CFG.dp_words,
+    localparam int unsigned ENTRIES = CFG.retry_words / CFG.dp_words,
+    localparam int unsigned ADDR_W = $clog2(ENTRIES),
+    localparam int unsigned PTR_W = ADDR_W + 1,
+    localparam int unsigned RQ_PTR_W = $clog2(4 * DP) + 1,
+    localparam int unsigned BQ_PTR_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // multi-lane layer
+    output sdl_word_t [DP-1:0] tx_words,
+    output logic      [DP-1:0] tx_valid,
+    input  logic               tx_ready,
+    input  logic               mask_change,
+    input  logic               link_up,
+    input  logic               dll_reset,
+
+    // medium access controller
+    input  sdl_grant_t                  grant,
+    output logic                        grant_take,
+    output sdl_vc_words_t               refund,
+    output sdl_vc_words_t               frame_done,
+    output logic          [  LEN_W+4:0] retry_free_words,
+    input  logic                        slot_cut,
+    input  logic          [MAX_VCS-1:0] slot_mask,
+
+    // transmit VC buffers
+    output logic          [VC_W-1:0] txb_vc,
+    output logic          [     1:0] txb_take,
+    input  sdl_word_t     [  DP-1:0] txb_words,
+    input  logic          [  DP-1:0] txb_avail,
+    output sdl_vc_words_t            txb_commit,
+    output logic                     txb_rollback_valid,
+    output logic          [VC_W-1:0] txb_rollback_vc,
+    input  sdl_fct_t                 fct_req,
+    output logic                     fct_take,
+
+    // receive side
+    input  logic          nack_valid,
+    input  logic          nack_pol,
+    input  sdl_ack_req_t  ack_req,
+    output sdl_ack_sent_t ack_sent,
+
+    // retry control
+    output logic             pol,
+    output logic             episode,
+    output logic             abort,     // NACK of the other polarity or mask change
+    output logic             nack_act,
+    output logic [SEQ_W-1:0] d_next,
+    output logic [PTR_W-1:0] head,
+    input  logic [SEQ_W-1:0] acked,
+    input  logic [PTR_W-1:0] tail,
+
+    // allocation and payload to the retry buffer
+    output logic              alloc_valid,
+    output logic              alloc_fct,
+    output logic [  VC_W-1:0] alloc_vc,
+    output logic [MULT_W-1:0] alloc_mult,
+    output logic [ SEQ_W-1:0] alloc_seq,
+    output logic [ PTR_W-1:0] alloc_base,
+    output logic              wr_count_valid,
+    output logic [       1:0] wr_count,
+    output logic              wr_end,
+    output logic              wr_abort,
+    output logic [ SEQ_W-1:0] wr_seq,
+    output logic [ LEN_W-1:0] wr_len,
+
+    // resend stream
+    input  logic                     rs_active,
+    input  logic                     rs_frame_valid,
+    input  logic                     rs_fct,
+    input  logic      [    VC_W-1:0] rs_vc,
+    input  logic      [  MULT_W-1:0] rs_mult,
+    input  logic      [   LEN_W-1:0] rs_len,
+    input  logic      [   SEQ_W-1:0] rs_seq,
+    output logic                     rs_frame_pop,
+    input  sdl_word_t [      DP-1:0] rs_words,
+    input  logic      [RQ_PTR_W-1:0] rs_count,
+    output logic      [         1:0] rs_pop,
+
+    // broadcast stream
+    input  sdl_word_t [      DP-1:0] bw_words,
+    input  logic      [BQ_PTR_W-1:0] bw_count,
+    input  logic      [         1:0] bw_phase,
+    output logic      [         1:0] bw_pop,
+    input  logic      [   SEQ_W-1:0] b_last_sent,
+    input  logic                     b_busy,
+    input  logic                     b_wait_full,
+    input  logic      [   SEQ_W-1:0] b_outstanding,
+
+    output sdl_rtx_ev_t ev
+);
+
+  localparam int unsigned BF_WORDS = 4;
+  localparam int unsigned GAP_W = 7;  // counts up to FULL_REPEAT
+  localparam logic [GAP_W-1:0] GAP_MAX = GAP_W'(FULL_REPEAT);
+  localparam int unsigned SLOT_W_LOCAL = 2;  // 0 to DP words
+  localparam int unsigned FREE_W = LEN_W + 5;
+  localparam int unsigned DP_SHIFT = $clog2(DP);
+  localparam int unsigned IDX_W = DP > 1 ? $clog2(DP) : 1;
+  localparam sdl_align_param_t ALIGN_ABORT = '{crc: '0, zero: '0, abort_frame: 1'b1, mask: '0};
+
+  // FRAME STATE
+  typedef enum logic [1:0] {
+    PH_NONE,
+    PH_PAYLOAD,
+    PH_END
+  } phase_e;
+
+  typedef enum logic [1:0] {
+    FK_ALIGN,
+    FK_SIF,
+    FK_FCT,
+    FK_DATA
+  } kind_e;
+
+  typedef struct packed {
+    phase_e phase;
+    kind_e kind;
+    logic resend;
+    logic cut;
+    logic [VC_W-1:0] vc;
+    logic [SEQ_W-1:0] seq;
+    logic [LEN_W-1:0] len;
+    logic [LEN_W-1:0] sent;
+    logic [PTR_W-1:0] base;
+    logic [15:0] crc;
+  } frame_t;
+
+  frame_t             cur;  // frame whose start word has gone out
+  logic               align_pending;
+  logic               cut_pending;
+
+  // WINDOW AND SPACE
+  logic   [SEQ_W-1:0] d_outstanding;
+  logic               d_full;
+  logic   [  PTR_W:0] free_entries;
+  logic   [  PTR_W:0] grant_entries;
+  logic               grant_fits;
+
+  assign d_outstanding = d_next - acked - SEQ_W'(1);
+  // The window never holds more than 63, so full is an equality with acked + 64, which
+  // keeps the subtraction off the frame choice.
+  assign d_full = d_next == {~acked[SEQ_W-1], acked[SEQ_W-2:0]};
+  // Free space is a register, with the allocation of this cycle already taken off and the
+  // release seen one cycle late, so the fit check is short and errs on the safe side.
+  logic [PTR_W-1:0] held_now;
+  logic [PTR_W-1:0] held_rolled;
+  logic [  PTR_W:0] free_now;
+  logic [  PTR_W:0] free_next;
+  assign held_now = head - tail;
+  assign held_rolled = cur.base - tail;
+  assign free_now = (PTR_W + 1)'(ENTRIES) - (PTR_W + 1)'(held_now);
+  assign grant_entries = (PTR_W + 1)'((32'(grant.len) + DP - 1) >> DP_SHIFT);
+  assign grant_fits = grant_entries <= free_entries;
+
+  // ABORT
+  assign nack_act = nack_valid && nack_pol != pol;
+  assign abort = nack_act || mask_change;
+
+  // OUTPUT STAGE
+  // Two beats deep, so every choice below depends on registered state and not on tx_ready.
+  sdl_word_t [DP-1:0] out_words[2];
+  logic [DP-1:0] out_valid[2];
+  logic out_rd;
+  logic [1:0] out_count;
+  logic out_pop;
+  logic load_en;
+  logic load;
+
+  assign tx_words = out_words[out_rd];
+  assign tx_valid = out_count != 2'd0 ? out_valid[out_rd] : '0;
+  assign out_pop  = tx_ready && out_count != 2'd0;
+  assign load_en  = out_count != 2'd2 && link_up && !abort && !dll_reset;
+
+  // CANDIDATE FRAME
+  // The start word of the next frame, chosen in order: ALIGN after an abort, resends, FCT,
+  // new data and idle.
+  logic      cand_valid;
+  frame_t    cand;
+  sdl_word_t cand_word;
+  logic      cand_fct_new;
+  logic      cand_data_new;
+
+  always_comb begin
+    sdl_sdf_param_t  sdf;
+    sdl_sfct_param_t sfct;
+    sdl_sif_param_t  sif;
+    cand_valid = 1'b0;
+    cand = '0;
+    cand_word = '0;
+    cand_fct_new = 1'b0;
+    cand_data_new = 1'b0;
+    sdf = '0;
+    sfct = '0;
+    sif = '0;
+    cand.phase = PH_END;
+    cand.base = head;
+    cand.seq = d_next;
+    if (align_pending) begin
+      cand_valid = 1'b1;
+      cand.kind  = FK_ALIGN;
+      cand.phase = PH_NONE;
+      cand_word  = cw_word_crc8(CW_ALIGN, ALIGN_ABORT[7:0]);
+    end else if (rs_active) begin
+      cand_valid = rs_frame_valid;
+      cand.resend = 1'b1;
+      cand.vc = rs_vc;
+      cand.seq = rs_seq;
+      if (rs_fct) begin
+        cand.kind = FK_FCT;
+        sfct = '{mult: rs_mult, vc: rs_vc, pol: pol, seq: rs_seq};
+        cand.crc = crc16_bits16(CRC16_INIT, sfct);
+        cand_word = cw_word(CW_SFCT, sfct);
+      end else begin
+        cand.kind = FK_DATA;
+        cand.phase = PH_PAYLOAD;
+        cand.len = rs_len;
+        sdf = '{zero: '0, vc: rs_vc, pol: pol, seq: rs_seq};
+        cand.crc = crc16_bits16(CRC16_INIT, sdf);
+        cand_word = cw_word(CW_SDF, sdf);
+      end
+    end else if (fct_req.valid && !d_full) begin
+      cand_valid = 1'b1;
+      cand_fct_new = 1'b1;
+      cand.kind = FK_FCT;
+      cand.vc = fct_req.vc;
+      sfct = '{mult: fct_req.mult, vc: fct_req.vc, pol: pol, seq: d_next};
+      cand.crc = crc16_bits16(CRC16_INIT, sfct);
+      cand_word = cw_word(CW_SFCT, sfct);
+    end else if (grant.valid && grant.len != '0 && !d_full && grant_fits) begin
+      cand_valid = 1'b1;
+      cand_data_new = 1'b1;
+      cand.kind = FK_DATA;
+      cand.phase = PH_PAYLOAD;
+      cand.vc = grant.vc;
+      cand.len = grant.len;
+      sdf = '{zero: '0, vc: grant.vc, pol: pol, seq: d_next};
+      cand.crc = crc16_bits16(CRC16_INIT, sdf);
+      cand_word = cw_word(CW_SDF, sdf);
+    end else if (!b_busy) begin
+      cand_valid = 1'b1;
+      cand.kind = FK_SIF;
+      sif = '{zero: 1'b0, last_b: b_last_sent, pol: pol, last_d: d_next - SEQ_W'(1)};
+      cand.crc = crc16_bits16(CRC16_INIT, sif);
+      cand_word = cw_word(CW_SIF, sif);
+    end
+  end
+
+  // SLOT CUT
+  logic   cut_now;
+  frame_t cur_eff;
+
+  always_comb begin
+    cut_now = cut_pending && cur.phase == PH_PAYLOAD && cur.kind == FK_DATA && !cur.resend
+        && cur.sent != '0 && !slot_mask[cur.vc];
+    cur_eff = cur;
+    if (cut_now) begin
+      cur_eff.cut   = 1'b1;
+      cur_eff.phase = PH_END;
+    end
+  end
+
+  // MAIN WORDS
+  // Up to DP words of the current frame and at most one new start word, as if every slot
+  // were free. The scheduler below takes a prefix of them.
+  sdl_word_t [DP-1:0] main_word;
+  logic      [DP-1:0] main_valid;
+  logic      [DP-1:0] main_start;
+  logic      [DP-1:0] main_end;
+  logic      [DP-1:0] main_take;  // payload word from the VC buffer
+  logic      [DP-1:0] main_resend;  // payload word from the resend queue
+  frame_t             main_state                                         [DP+1];
+
+  always_comb begin
+    frame_t state;
+    logic stop;
+    logic start_used;
+    logic source_ok;
+    sdl_word_t source_word;
+    int unsigned source_index;
+    state = cur_eff;
+    stop = 1'b0;
+    start_used = 1'b0;
+    source_index = 0;
+    main_state[0] = cur_eff;
+    for (int k = 0; k < DP; k++) begin
+      main_word[k] = '0;
+      main_valid[k] = 1'b0;
+      main_start[k] = 1'b0;
+      main_end[k] = 1'b0;
+      main_take[k] = 1'b0;
+      main_resend[k] = 1'b0;
+      if (state.resend) begin
+        source_ok   = 32'(rs_count) > source_index;
+        source_word = rs_words[source_index[IDX_W-1:0]];
+      end else begin
+        source_ok   = txb_vc == state.vc && txb_avail[source_index[IDX_W-1:0]];
+        source_word = txb_words[source_index[IDX_W-1:0]];
+      end
+      if (!stop) begin
+        unique case (state.phase)
+          PH_NONE: begin
+            if (cand_valid && !start_used) begin
+              main_word[k] = cand_word;
+              main_valid[k] = 1'b1;
+              main_start[k] = 1'b1;
+              state = cand;
+              start_used = 1'b1;
+            end else begin
+              stop = 1'b1;
+            end
+          end
+          PH_PAYLOAD: begin
+            if (source_ok) begin
+              main_word[k] = source_word;
+              main_valid[k] = 1'b1;
+              main_take[k] = !state.resend;
+              main_resend[k] = state.resend;
+              state.crc = crc16_word(state.crc, source_word);
+              state.sent = state.sent + LEN_W'(1);
+              source_index = source_index + 1;
+              if (state.sent == state.len) begin
+                state.phase = PH_END;
+              end
+            end else begin
+              stop = 1'b1;
+            end
+          end
+          PH_END: begin
+            main_word[k]  = cw_word(CW_END, state.crc);
+            main_valid[k] = 1'b1;
+            main_end[k]   = 1'b1;
+            state.phase   = PH_NONE;
+          end
+        endcase
+      end
+      main_state[k+1] = state;
+    end
+  end
+
+  // SLOT ASSIGNMENT
+  // Each beat is filled with NACK, ACK and FULL words first, then broadcast words, then
+  // main words. Single words never split a broadcast frame. A broadcast frame starts only
+  // between data frame words, because one of the new polarity nested in an FCT or idle frame
+  // of the old polarity would end the far end's retry wait before that frame closes. After a
+  // NACK the ALIGN word goes first, so broadcast resends follow it.
+  logic      [       GAP_W-1:0] ack_gap;
+  logic      [       GAP_W-1:0] nack_gap;
+  logic      [       GAP_W-1:0] full_gap;
+  logic                         ack_last_b;  // last ACK word was for space B
+  logic                         full_cond;
+  logic                         nack_sel;
+  logic                         ack_d_sel;
+  logic                         ack_b_sel;
+  logic                         full_sel;
+  logic      [SLOT_W_LOCAL-1:0] n_single;
+  logic      [SLOT_W_LOCAL-1:0] n_bcast;
+  logic      [SLOT_W_LOCAL-1:0] n_main;
+  logic      [SLOT_W_LOCAL-1:0] n_total;
+  sdl_word_t [          DP-1:0] beat_words;
+  logic      [          DP-1:0] beat_valid;
+  sdl_word_t                    single_word                                  [3];
+  logic      [SLOT_W_LOCAL-1:0] nack_pos;
+  logic      [SLOT_W_LOCAL-1:0] ack_pos;
+  logic      [SLOT_W_LOCAL-1:0] full_pos;
+
+  assign full_cond = (grant.valid && (d_full || !grant_fits)) || (fct_req.valid && d_full)
+      || b_wait_full
+      || ((32'(free_entries) << DP_SHIFT) < MAX_FRAME_WORDS && d_outstanding != '0);
+
+  always_comb begin
+    int unsigned             slots;
+    int unsigned             b_avail;
+    int unsigned             m_avail;
+    logic                    b_start_ok;
+    logic                    at_bcast_boundary;
+    logic        [IDX_W-1:0] b_index;
+    logic        [IDX_W-1:0] m_index;
+    slots = DP;
+    at_bcast_boundary = bw_phase == 2'd0;
+    nack_sel = 1'b0;
+    ack_d_sel = 1'b0;
+    ack_b_sel = 1'b0;
+    full_sel = 1'b0;
+    single_word[0] = '0;
+    single_word[1] = '0;
+    single_word[2] = '0;
+    nack_pos = '0;
+    ack_pos = '0;
+    full_pos = '0;
+
+    // single words
+    if (load_en && at_bcast_boundary && ack_req.nack_pending
+        && nack_gap >= GAP_W'(NACK_SPACING)) begin
+      nack_sel = 1'b1;
+      nack_pos = SLOT_W_LOCAL'(DP - slots);
+      single_word[0] = cw_word_crc8(CW_NACK, {ack_req.nack_pol, ack_req.nack_last_d});
+      slots = slots - 1;
+    end
+    if (load_en && at_bcast_boundary && slots != 0 && ack_gap >= GAP_W'(ACK_SPACING)
+        && (ack_req.d_pending || ack_req.b_pending)) begin
+      if (ack_req.b_pending && (!ack_req.d_pending || !ack_last_b)) begin
+        ack_b_sel = 1'b1;
+        single_word[1] = cw_word_crc8(CW_ACK, {1'b1, ack_req.b_seq});
+      end else begin
+        ack_d_sel = 1'b1;
+        single_word[1] = cw_word_crc8(CW_ACK, {1'b0, ack_req.d_seq});
+      end
+      ack_pos = SLOT_W_LOCAL'(DP - slots);
+      slots   = slots - 1;
+    end
+    if (load_en && at_bcast_boundary && slots != 0 && full_cond && full_gap >= GAP_MAX) begin
+      full_sel = 1'b1;
+      full_pos = SLOT_W_LOCAL'(DP - slots);
+      single_word[2] = cw_word_crc8(CW_FULL, 8'h00);
+      slots = slots - 1;
+    end
+    n_single = SLOT_W_LOCAL'(DP - slots);
+
+    // broadcast words
+    b_start_ok = !(cur.phase == PH_END && (cur.kind == FK_SIF || cur.kind == FK_FCT))
+        && !align_pending;
+    if (!load_en) begin
+      b_avail = 0;
+    end else if (b_start_ok) begin
+      b_avail = 32'(bw_count);
+    end else if (!at_bcast_boundary) begin
+      b_avail = BF_WORDS - 32'(bw_phase);
+    end else begin
+      b_avail = 0;
+    end
+    n_bcast = SLOT_W_LOCAL'(b_avail < slots ? b_avail : slots);
+    slots   = slots - 32'(n_bcast);
+
+    // main words
+    m_avail = 0;
+    for (int k = 0; k < DP; k++) begin
+      if (main_valid[k]) begin
+        m_avail = k + 1;
+      end
+    end
+    if (!load_en) begin
+      m_avail = 0;
+    end
+    n_main  = SLOT_W_LOCAL'(m_avail < slots ? m_avail : slots);
+    n_total = n_single + n_bcast + n_main;
+
+    // beat
+    for (int j = 0; j < DP; j++) begin
+      b_index = IDX_W'(j - 32'(n_single));
+      m_index = IDX_W'(j - 32'(n_single) - 32'(n_bcast));
+      beat_valid[j] = j < int'(n_total);
+      if (nack_sel && j == int'(nack_pos)) begin
+        beat_words[j] = single_word[0];
+      end else if ((ack_d_sel || ack_b_sel) && j == int'(ack_pos)) begin
+        beat_words[j] = single_word[1];
+      end else if (full_sel && j == int'(full_pos)) begin
+        beat_words[j] = single_word[2];
+      end else if (j < int'(n_single) + int'(n_bcast)) begin
+        beat_words[j] = bw_words[b_index];
+      end else begin
+        beat_words[j] = main_word[m_index];
+      end
+    end
+  end
+
+  assign load = load_en && n_total != '0;
+
+  // CONSEQUENCES OF THE BEAT
+  frame_t cur_next;
+  logic start_taken;
+  logic end_taken;
+  frame_t end_state;
+  logic [1:0] take_count;
+  logic [1:0] resend_count;
+
+  always_comb begin
+    cur_next = main_state[0];
+    start_taken = 1'b0;
+    end_taken = 1'b0;
+    end_state = cur_eff;
+    take_count = '0;
+    resend_count = '0;
+    for (int k = 0; k < DP; k++) begin
+      if (k < int'(n_main)) begin
+        cur_next = main_state[k+1];
+        start_taken = start_taken || main_start[k];
+        if (main_end[k]) begin
+          end_taken = 1'b1;
+          end_state = main_state[k];
+        end
+        take_count   = take_count + 2'(main_take[k]);
+        resend_count = resend_count + 2'(main_resend[k]);
+      end
+    end
+  end
+
+  logic end_data_new;
+  assign end_data_new = end_taken && end_state.kind == FK_DATA && !end_state.resend;
+
+  // the END word carries its CRC already, and the base is not needed after the start
+  logic unused_end_fields;
+  assign unused_end_fields = ^{end_state.phase, end_state.base, end_state.crc};
+
+  // handshakes, sampled with their requests in the same cycle
+  assign grant_take = load && start_taken && cand_data_new;
+  assign fct_take = load && start_taken && cand_fct_new;
+  assign txb_take = load ? take_count : 2'd0;
+  assign rs_frame_pop = load && start_taken && cand.resend;
+  assign rs_pop = load ? resend_count : 2'd0;
+  assign bw_pop = load ? 2'(n_bcast) : 2'd0;
+  assign ack_sent.nack = load && nack_sel;
+  assign ack_sent.ack_d = load && ack_d_sel;
+  assign ack_sent.ack_b = load && ack_b_sel;
+
+  // retry buffer writes
+  assign alloc_valid = grant_take || fct_take;
+  assign alloc_fct = cand_fct_new;
+  assign alloc_vc = cand.vc;
+  assign alloc_mult = fct_req.mult;
+  assign alloc_seq = d_next;
+  assign alloc_base = head;
+  assign wr_count_valid = txb_take != '0;
+  assign wr_count = txb_take;
+  assign wr_end = load && end_data_new;
+  assign wr_seq = end_state.seq;
+  assign wr_len = end_state.sent;
+
+  logic rollback_now;
+  assign rollback_now = (abort || dll_reset) && cur.kind == FK_DATA && !cur.resend
+      && cur.phase != PH_NONE;
+  assign wr_abort = rollback_now;
+
+  // VC BUFFER POINTER
+  // The VC shown by the buffer follows the frame taking words, and otherwise the offered
+  // grant, so a new frame can take its first word in the beat of its SDF.
+  logic [VC_W-1:0] txb_vc_next;
+  frame_t after;
+  assign after = load ? cur_next : cur;
+  assign txb_vc_next = after.kind == FK_DATA && !after.resend && after.phase == PH_PAYLOAD
+      ? after.vc : grant.vc;
+
+  logic unused_after_fields;
+  assign unused_after_fields = ^{after.cut, after.seq, after.len, after.sent, after.base,
+      after.crc};
+
+  always_comb begin
+    if (dll_reset) begin
+      free_next = (PTR_W + 1)'(ENTRIES);
+    end else if (abort && rollback_now) begin
+      free_next = (PTR_W + 1)'(ENTRIES) - (PTR_W + 1)'(held_rolled);
+    end else if (grant_take) begin
+      free_next = free_now - grant_entries;
+    end else begin
+      free_next = free_now;
+    end
+  end
+
+  // SEQUENTIAL, FRAME AND NUMBERING
+  logic episode_done;
+  assign episode_done = !rs_active && !align_pending && !nack_act;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur <= '0;
+      align_pending <= 1'b0;
+      cut_pending <= 1'b0;
+      pol <= 1'b0;
+      episode <= 1'b0;
+      d_next <= '0;
+      head <= '0;
+      txb_vc <= '0;
+      txb_commit <= '0;
+      frame_done <= '0;
+      refund <= '0;
+      txb_rollback_valid <= 1'b0;
+      txb_rollback_vc <= '0;
+      retry_free_words <= '0;
+      free_entries <= '0;
+    end else begin
+      txb_commit <= '0;
+      frame_done <= '0;
+      refund <= '0;
+      txb_rollback_valid <= 1'b0;
+      txb_vc <= txb_vc_next;
+      free_entries <= free_next;
+      retry_free_words <= FREE_W'(32'(free_next) << DP_SHIFT);
+
+      // A peer reset restarts the VC buffers and zeroes credit by itself.
+      if (rollback_now && !dll_reset) begin
+        txb_rollback_valid <= 1'b1;
+        txb_rollback_vc <= cur.vc;
+        refund <= '{valid: 1'b1, vc: cur.vc, words: cur.len};
+      end
+
+      if (dll_reset) begin
+        cur <= '0;
+        align_pending <= 1'b0;
+        cut_pending <= 1'b0;
+        pol <= 1'b0;
+        episode <= 1'b0;
+        d_next <= '0;
+        head <= '0;
+      end else if (abort) begin
+        if (rollback_now) begin
+          d_next <= cur.seq;
+          head   <= cur.base;
+        end
+        // FCT and idle frames are never cut short by a NACK, only data frames.
+        if (mask_change || cur.kind == FK_DATA) begin
+          cur <= '0;
+        end
+        if (nack_act) begin
+          pol <= nack_pol;
+          align_pending <= 1'b1;
+          episode <= 1'b1;
+        end
+        cut_pending <= cut_pending || slot_cut;
+      end else begin
+        if (episode && episode_done) begin
+          episode <= 1'b0;
+        end
+        if (slot_cut) begin
+          cut_pending <= 1'b1;
+        end else if (load && (cut_now || !(cur.kind == FK_DATA && !cur.resend
+            && cur.phase == PH_PAYLOAD))) begin
+          cut_pending <= 1'b0;
+        end
+        if (load) begin
+          cur <= cur_next;
+          if (start_taken && cand.kind == FK_ALIGN) begin
+            align_pending <= 1'b0;
+          end
+          if (alloc_valid) begin
+            d_next <= d_next + SEQ_W'(1);
+          end
+          if (grant_take) begin
+            head <= head + PTR_W'(grant_entries);
+          end
+          if (end_data_new) begin
+            txb_commit <= '{valid: 1'b1, vc: end_state.vc, words: end_state.sent};
+            frame_done <= '{valid: 1'b1, vc: end_state.vc, words: end_state.sent};
+            if (end_state.cut) begin
+              refund <= '{valid: 1'b1, vc: end_state.vc, words: end_state.len - end_state.sent};
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // SEQUENTIAL, OUTPUT STAGE AND SPACING
+  logic out_wr_index;
+  assign out_wr_index = out_rd ^ (out_count != 2'd0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_rd <= 1'b0;
+      out_count <= '0;
+      out_valid[0] <= '0;
+      out_valid[1] <= '0;
+      ack_gap <= GAP_MAX;
+      nack_gap <= GAP_MAX;
+      full_gap <= GAP_MAX;
+      ack_last_b <= 1'b0;
+    end else if (dll_reset || mask_change) begin
+      out_rd <= 1'b0;
+      out_count <= '0;
+      // Words dropped by the lane switch shorten the gaps seen at the far end, so restart
+      // them.
+      ack_gap <= '0;
+      full_gap <= '0;
+      if (dll_reset) begin
+        ack_gap  <= GAP_MAX;
+        nack_gap <= GAP_MAX;
+        full_gap <= GAP_MAX;
+      end
+    end else begin
+      out_count <= out_count + 2'(load) - 2'(out_pop);
+      if (out_pop) begin
+        out_rd <= !out_rd;
+      end
+      // Words in flight are lost while the link is down, as at a mask change.
+      if (!link_up) begin
+        ack_gap  <= '0;
+        full_gap <= '0;
+      end
+      if (load) begin
+        out_valid[out_wr_index] <= beat_valid;
+        ack_gap <= gap_after(ack_gap, ack_d_sel || ack_b_sel, ack_pos, n_total);
+        nack_gap <= gap_after(nack_gap, nack_sel, nack_pos, n_total);
+        full_gap <= gap_after(full_gap, full_sel, full_pos, n_total);
+        if (ack_d_sel || ack_b_sel) begin
+          ack_last_b <= ack_b_sel;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      out_words[out_wr_index] <= beat_words;
+    end
+  end
+
+  // words after the chosen one in this beat, or the old count plus the beat, saturated
+  function automatic logic [GAP_W-1:0] gap_after(input logic [GAP_W-1:0] gap, input logic sel,
+                                                 input logic [SLOT_W_LOCAL-1:0] pos,
+                                                 input logic [SLOT_W_LOCAL-1:0] total);
+    logic [GAP_W:0] sum;
+    if (sel) begin
+      return GAP_W'(total) - GAP_W'(pos) - GAP_W'(1);
+    end
+    sum = (GAP_W + 1)'(gap) + (GAP_W + 1)'(total);
+    return sum >= (GAP_W + 1)'(GAP_MAX) ? GAP_MAX : sum[GAP_W-1:0];
+  endfunction
+
+  // EVENTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev <= '0;
+    end else begin
+      ev.ev_nack_rx <= nack_valid;
+      ev.ev_episode <= nack_act && !dll_reset;
+      ev.ev_frame_resent <= rs_frame_pop;
+      ev.ev_full_tx <= load && full_sel;
+      ev.ev_lost_valid <= dll_reset;
+      ev.lost_frames <= dll_reset ? d_outstanding + b_outstanding : '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_grant_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_take |-> grant.valid)
+  else $error("sdl_rtx_frame: grant taken while not offered");
+
+  a_fct_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) fct_take |-> fct_req.valid)
+  else $error("sdl_rtx_frame: FCT taken while not requested");
+
+  a_take_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txb_take != '0 |-> txb_avail[IDX_W'(txb_take-2'd1)])
+  else $error("sdl_rtx_frame: words taken beyond those available");
+
+  a_tx_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((tx_valid + {{(DP - 1) {1'b0}}, 1'b1}) & tx_valid) == '0)
+  else $error("sdl_rtx_frame: tx_valid not contiguous from word 0");
+
+  a_tx_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid != '0 && !tx_ready && !mask_change && !dll_reset |=> $stable(
+      tx_words
+  ) && $stable(
+      tx_valid
+  ))
+  else $error("sdl_rtx_frame: offered beat changed before it was taken");
+
+  a_d_window :
+  assert property (@(posedge clk) disable iff (!rst_n) d_outstanding <= SEQ_W'(D_WINDOW))
+  else $error("sdl_rtx_frame: D window exceeded");
+
+  a_alloc_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_take |-> grant_fits && !d_full)
+  else $error("sdl_rtx_frame: frame started without space or window");
+
+  a_payload_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur.kind == FK_DATA && cur.phase != PH_NONE |-> cur.sent <= cur.len && cur.len != '0)
+  else $error("sdl_rtx_frame: payload count beyond the frame length");
+
+  a_no_bcast_in_sif :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur.kind != FK_DATA && cur.phase == PH_END && bw_phase == 2'd0 |-> bw_pop == '0)
+  else $error("sdl_rtx_frame: broadcast frame started inside an FCT or idle frame");
+
+  a_out_count :
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2)
+  else $error("sdl_rtx_frame: output stage overflow");
+`endif
+
+endmodule
