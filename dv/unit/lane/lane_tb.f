@@ -1,0 +1,3 @@
++incdir+.
+tb_lane_pkg.sv
+tb_sdl_lane.sv
