@@ -13,10 +13,11 @@ TB_F     := dv/tb.f
 LANE_TB_F := dv/unit/lane/lane_tb.f
 
 TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+            --timescale 1ps/1fs --no-sched-zero-delay \
             --x-initial unique --x-assign unique -O2 -j $(JOBS) \
             -CFLAGS -O1 -CFLAGS -fno-var-tracking-assignments
 
-.PHONY: all lint lint-table elab test test-top test-lane model synth clean
+.PHONY: all lint lint-table elab test test-top test-lane model clean
 
 all: lint elab test
 
@@ -77,6 +78,9 @@ model:
 	  $(BUILD)/model/$$m | tee $(BUILD)/model/$$m.log | tail -20; \
 	  grep -q "No error found" $(BUILD)/model/$$m.log || exit 1; \
 	done
+
+# SYNTHESIS AND TIMING (outside CI)
+-include syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -150,9 +150,11 @@ Reset behaviour at the ports
 ----------------------------
 
 While ``rst_n`` is low, ``tready`` of every slave port, ``s_bc_rsp.ready`` and
-``pready`` are low, ``tvalid`` of every master port, ``m_bc_req.valid``, ``tx_en`` and
-``irq`` are low, and the first transfer can be accepted in the first cycle after the
-reset synchronizer releases (two ``clk`` edges after ``rst_n`` rises). A lane's receive
+``pready`` are low, and ``tvalid`` of every master port, ``m_bc_req.valid``, ``tx_en``
+and ``irq`` are low. The reset synchronizer releases the core two ``clk`` edges after
+``rst_n`` rises. ``tready``, ``s_bc_rsp.ready`` and ``pready`` are registers and rise one
+cycle after that, so a transfer offered in the first cycle after the release is held and
+accepted in the second. A lane's receive
 reset affects only that lane (see :doc:`specification`, "Clocks and resets").
 
 Where requests meet

@@ -62,8 +62,13 @@ module sdl_enc8b10b
 `ifndef SYNTHESIS
   // ASSERTIONS
   // Every symbol is balanced or off by two, in the direction that restores disparity.
+  // Only the twelve K characters have codes, so other K inputs are not checked.
+  function automatic logic known_k(input logic [7:0] value);
+    return value[4:0] == 5'd28 || (value[7:5] == 3'd7 && value[4:0] inside {5'd23, 5'd27, 5'd29, 5'd30});
+  endfunction
+
   always_comb begin
-    if (!$isunknown({data, k, rd_in})) begin
+    if (!$isunknown({data, k, rd_in}) && (!k || known_k(data))) begin
       a_symbol_disparity :
       assert ($countones(
           code

@@ -1,0 +1,233 @@
+Verification
+============
+
+The top-level testbench runs two codecs back to back. Each codec has its own core clock,
+and every lane in each direction passes through a PHY and cable model. Traffic sources and
+sinks sit on every VC port and on both broadcast ports, and an APB master sits on each
+register port. A transaction-level reference model predicts what leaves every port of the
+far end, and passive monitors decode the symbols that each codec puts on the line. The
+testbench is written from the specification only.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/tb/sdl_tb_top.sv``
+     - the two codecs, clocks and resets, all models, the checks that span both ends and
+       the tests, selected with ``+TEST=name`` and seeded with ``+SEED=n``
+   * - ``dv/tb/sdl_tb_pkg.sv``
+     - error count, seeded random generator, packet and broadcast streams with their
+       matching rules, 8b/10b tables, CRC-16 and CRC-8
+   * - ``dv/tb/sdl_tb_cable.sv``
+     - PHY and cable for one lane in one direction
+   * - ``dv/tb/sdl_tb_axis_source.sv``, ``dv/tb/sdl_tb_axis_sink.sv``
+     - random packet source and backpressuring sink for one VC
+   * - ``dv/tb/sdl_tb_bc_source.sv``, ``dv/tb/sdl_tb_bc_sink.sv``
+     - random broadcast source and backpressuring sink
+   * - ``dv/tb/sdl_tb_apb_master.sv``
+     - APB4 read and write tasks with a ``pslverr`` check and a ``pready`` time-out
+   * - ``dv/tb/sdl_tb_scoreboard.sv``
+     - reference model and scoreboard for one direction
+   * - ``dv/tb/sdl_tb_lane_monitor.sv``, ``dv/tb/sdl_tb_link_monitor.sv``
+     - passive decoders of the transmit symbols of one lane and of one codec's frames
+   * - ``dv/tb/sdl_tb_selftest.sv``
+     - a separate top that feeds faulty streams to the reference model and checks that
+       each fault is reported
+
+Every model draws its random numbers from its own generator, seeded from the test seed
+and a fixed salt, so a run repeats exactly for a given seed.
+
+Cable model
+~~~~~~~~~~~
+
+The cable carries ``tx_data`` and ``tx_en`` of one codec to the other codec's
+``rx_data`` after a set number of transmit clock cycles. The 100 m cable is 156 cycles
+each way. The recovered ``rx_clk`` is the sender's core clock delayed by a set phase,
+because a PHY's clock recovery follows the far transmitter. A ppm offset is therefore set
+on the two core clocks, and each elastic buffer sees the difference between them. The
+model also has:
+
+- A receive bit offset of 0 to 19 bits, so that the codec must find symbol alignment
+  itself.
+- Receive polarity inversion.
+- Loss of signal, raised when the sender's ``tx_en`` is low, when the cable is
+  disconnected or when the receiver's ``rx_en`` is low. Random bits are on ``rx_data``
+  meanwhile, and ``rx_clk`` can be set to stop.
+- Single bit flips at a chosen receive cycle and bit, bursts of adjacent bits, one flip
+  at a random bit on request, and random single flips at a set rate.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model watches the ports, not the design. A packet enters its VC's expected stream at
+its first accepted beat on the sending end, with its bytes and its errored-end flag, and
+is compared with the next packet delivered on the same VC at the far end. Broadcasts are
+compared the same way, by channel and data, in one stream per direction. Without a reset,
+every packet must be delivered exactly once, in order, with the same bytes and flag.
+
+A core reset of either end opens a loss window for the direction in each sense, as the
+peer reset rules of the specification allow:
+
+- Every packet and broadcast accepted before the reset and not yet delivered may be lost.
+- Such a packet may instead arrive cut short, as a prefix of its bytes ending with
+  ``tlast`` and ``tuser``, or cut by the reset of the receiving port itself.
+- After a reset of the receiving end, the sending end can start packets until its own
+  lanes leave Active. Packets that it accepted up to the point where its transmit symbols
+  show every lane out of Active are in the window too.
+
+A packet accepted after that point must be delivered intact. A delivered packet that
+cannot be explained by these rules is an error, and so is a packet left undelivered at the
+end of a test outside a loss window. A receive reset of one lane opens no loss window.
+
+Checks on the line and at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The monitors decode each codec's transmit symbols with their own 8b/10b tables. They
+check that:
+
+- every symbol is a valid code at the current running disparity, and K28.7 is only ever
+  the first symbol of a cycle and of a word;
+- every control word has a known type character, and ACK, NACK, FULL and ALIGN carry a
+  good CRC-8;
+- frames follow the nesting rules, data frames carry 1 to 64 payload words, broadcast
+  frames 2 and FCT and idle frames none, and every END carries the frame's CRC-16;
+- idle frames name the last D and B numbers sent;
+- a data frame never stalls, which is taken as 2,000 IDLE words in a row inside it, since
+  its length was fixed at its start from words already buffered;
+- the payload words of the first transmissions on each VC never exceed the credit granted
+  by the far end's first FCT transmissions.
+
+After a core reset both sequence spaces and all credit start over. Each monitor takes the
+restart point from its own stream, at the first frame numbered 0 with polarity 0 in a
+space, and the credit check pauses until both streams have shown it.
+
+The monitors also count frames, resends, ACK, NACK and FULL words, ALIGN columns, aborts
+and polarity flips, and print them at the end of a test. A change of polarity between two
+frames of one stream marks a retry episode. ``+WIRE_TRACE`` prints every decoded symbol
+pair.
+
+At the ports, while ``rst_n`` is low, ``tready`` of every slave port, broadcast ``ready``
+and ``pready`` must be low, and ``tvalid`` and broadcast ``valid`` of the master ports
+must be low. The sinks check that the codec holds a stalled beat stable and that
+``tkeep`` follows the port rules.
+
+Tests
+-----
+
+The small build runs the list ``dv/tests/cases/small.list``, one test name and seed a
+line, with optional plusargs. Each test ends by stopping the sources, waiting until every
+expected packet and broadcast is delivered, and printing ``PASS`` or ``FAIL`` with the
+test name and seed. A watchdog fails a test that runs past its cycle limit
+(``+TIMEOUT=n``, 2,000,000 cycles by default).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``bringup``
+     - both ends with Lane_Start from reset, then light traffic
+     - link up within 50,000 cycles, LINK_STATUS and LANE_STATUS show the link up and the
+       lane Active, traffic delivered
+   * - ``bringup_invert``
+     - as ``bringup``, with the receive polarity of end B inverted on the cable
+     - as ``bringup``, and RX_INVERTED set at end B only
+   * - ``autostart``
+     - end B set to neither Lane_Start nor AutoStart, end A to AutoStart, then end B to
+       Lane_Start
+     - while end B is off, end A is in Wait with ``tx_en`` low and sends no INIT words,
+       and end B is Disabled; then the link comes up and carries traffic
+   * - ``traffic``
+     - random packets of 1 to 300 bytes on both VCs in both directions (VC0 light, VC1
+       heavy), random gaps, random backpressure, some errored ends, some empty ``tlast``
+       beats, ``tuser`` on some beats that are not last, and broadcasts
+     - every packet and broadcast delivered once, in order, intact
+   * - ``traffic_100m``
+     - as ``traffic`` with packets up to 600 bytes over the 100 m cable
+     - as ``traffic``, with credit held over the long round trip
+   * - ``broadcast``
+     - frequent broadcasts both ways into sinks that are ready 3 % of the time, with
+       traffic, then fast sinks
+     - every broadcast delivered in order, none lost, at least 20 each way
+   * - ``ppm_plus``, ``ppm_minus``, ``ppm_wide``
+     - traffic with end B's clock at +100 ppm, at -100 ppm, and end A at -100 ppm with
+       end B at +100 ppm
+     - as ``traffic``
+   * - ``traffic`` and ``bringup`` with ``+verilator+rand+reset+2``
+     - every register without a reset starts from a random value
+     - as without
+   * - ``core_reset_a``, ``core_reset_b``
+     - traffic and broadcasts both ways, then a 40-cycle core reset of one end
+     - only the losses the model allows, link up again, at least 10 packets delivered
+       each way after the reset, all of them intact
+   * - ``rx_reset``
+     - traffic both ways, then a 30-cycle receive reset of end B's lane 0
+     - nothing lost, link up again, traffic resumes
+   * - ``reset_access``
+     - sources hold beats through reset, and an APB read of CONFIG at each end has its
+       setup phase in the first cycle after reset, at power-up and after a core reset of
+       end A
+     - ready signals low in reset, the read completes with the build's CONFIG value and
+       no ``pslverr``, traffic delivered
+   * - ``packet_ends``
+     - single packets of 1 to 600 bytes, each with a normal end, an errored end and, where
+       the length fills whole beats, an empty ``tlast`` beat, first on VC0 of end A alone
+       and then on every port at once
+     - each packet delivered intact within 5,000 cycles, before the next is sent
+   * - ``reconnect``
+     - traffic both ways, then the A to B cable is pulled for 3,000 cycles with its
+       recovered clock stopped, and plugged back in
+     - link up again without a peer reset, nothing lost or duplicated, traffic resumes
+   * - ``flips``
+     - traffic with 24 single bit flips, 2,500 cycles apart, alternating between the
+       directions, each on a random lane and bit
+     - nothing lost or duplicated, every flip placed, and each direction has exactly as
+       many retry episodes as bit flips
+
+The tests that fail are listed in ``dv/tests/cases/known_fail.list`` with their reason.
+
+Not yet covered
+~~~~~~~~~~~~~~~
+
+- Error injection beyond single flips: bursts, flips aimed at a given word, lost
+  NACKs, a second error during a resend and the design review cases.
+- The large build (4 lanes, 64-bit datapath, 8 VCs) has no test list of its own and is
+  not part of ``make test``. The small list runs on it with ``BUILD_SMALL=0``. Lane skew,
+  the loss of one lane of several and Standby have no tests yet.
+- The arbiter's choice of each frame, the slot table and the bandwidth credit limits. The
+  model predicts packet streams, not frame order.
+- The four requirement targets are not measured.
+- The reset port checks sample at clock edges only, from the third edge after power-up,
+  because a register with an asynchronous reset takes its reset value only at the first
+  clock edge when the reset is low from time zero.
+
+Running
+-------
+
+The testbench needs these Verilator options besides the design and testbench file lists:
+``--timing --assert --timescale 1ps/1fs --no-sched-zero-delay --x-initial unique``. The
+file list ``dv/tb.f`` names files relative to ``dv/``, so it is passed with ``-F``. The
+parameter ``BUILD_SMALL`` selects the build (1 for the small build, 0 for the large one).
+
+.. code-block:: sh
+
+   make test
+   build/tb_small/Vsdl_tb_top +TEST=traffic +SEED=4
+   dv/run_tests.sh build/tb_small/Vsdl_tb_top dv/tests/cases/small.list build/tb_small \
+       dv/tests/cases/known_fail.list
+
+``run_tests.sh`` prints one line per test and ends with ``N passed, N failed``. A test
+named in ``dv/tests/cases/known_fail.list`` (name, or name and seed) is reported but does
+not fail the run.
+
+The reference model's self-check builds on its own:
+
+.. code-block:: sh
+
+   verilator --binary --timing --timescale 1ps/1fs dv/tb/sdl_tb_pkg.sv \
+       dv/tb/sdl_tb_selftest.sv --top-module sdl_tb_selftest

@@ -1,0 +1,64 @@
+// APB4 master with read and write tasks.
+module sdl_tb_apb_master #(
+    parameter type apb_req_t = sdl_pkg::sdl_apb_req_t,
+    parameter type apb_rsp_t = sdl_pkg::sdl_apb_rsp_t,
+    parameter string NAME = "apb",
+    parameter int unsigned TIMEOUT_CYCLES = 1000
+) (
+    input logic clk,
+    output apb_req_t req,
+    input apb_rsp_t rsp
+);
+  timeunit 1ps; timeprecision 1fs;
+
+  import sdl_tb_pkg::*;
+
+  initial req = '0;
+
+  // The setup phase is driven at the next clock edge, so a caller that starts an access
+  // right after an edge gets its setup phase sampled at the following one.
+  task automatic access (input bit write, input logic [11:0] address, input logic [31:0] wdata,
+                         output logic [31:0] rdata, input bit expect_error);
+    int unsigned waited = 0;
+    req.psel <= 1'b1;
+    req.penable <= 1'b0;
+    req.pwrite <= write;
+    req.paddr <= address;
+    req.pwdata <= write ? wdata : '0;
+    req.pstrb <= write ? 4'hF : 4'h0;
+    req.pprot <= '0;
+    @(posedge clk);
+    req.penable <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (rsp.pready === 1'b1) break;
+      if (++waited == TIMEOUT_CYCLES) begin
+        tb_error($sformatf("%s: no pready for %0d cycles at %03x", NAME, waited, address));
+        break;
+      end
+    end
+    rdata = rsp.prdata;
+    if (rsp.pslverr !== expect_error) begin
+      tb_error($sformatf(
+               "%s: pslverr %b at %03x, expected %b", NAME, rsp.pslverr, address, expect_error));
+    end
+    if (!write && $isunknown(rdata))
+      tb_error($sformatf("%s: unknown read data at %03x", NAME, address));
+    req.psel <= 1'b0;
+    req.penable <= 1'b0;
+  endtask
+
+  task automatic write(input logic [11:0] address, input logic [31:0] data,
+                       input bit expect_error = 0);
+    logic [31:0] unused;
+    access (1'b1, address, data, unused, expect_error);
+    @(posedge clk);
+  endtask
+
+  task automatic read(input logic [11:0] address, output logic [31:0] data,
+                      input bit expect_error = 0);
+    access (1'b0, address, '0, data, expect_error);
+    @(posedge clk);
+  endtask
+
+endmodule

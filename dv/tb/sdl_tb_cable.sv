@@ -1,0 +1,129 @@
+// PHY pair and cable for one lane in one direction, with delay, bit errors and signal loss.
+module sdl_tb_cable #(
+    parameter int unsigned SALT = 0
+) (
+    // transmitting codec
+    input logic tx_clk,
+    input logic [19:0] tx_data,
+    input logic tx_en,
+    // receiving codec
+    output logic rx_clk,
+    output logic [19:0] rx_data,
+    output logic rx_los,
+    input logic rx_en,
+    // settings, read while running
+    input int unsigned seed,
+    input int unsigned delay_cycles,  // transmit clock cycles on the cable
+    input real clock_phase,  // recovered clock lag in ps, under one period
+    input int unsigned bit_offset,  // 0 to 19, receive word alignment
+    input bit connected,
+    input bit invert,
+    input bit honour_rx_en,  // PHY receiver off gives loss of signal
+    input bit stop_clock,  // recovered clock stops while the signal is lost
+    input int unsigned flip_one_in,  // random single bit flip per cycle, 0 for none
+    input int unsigned flip_requests,  // each increase flips one random bit
+    // counters
+    output int unsigned flips_done,
+    output longint unsigned cycles_out
+);
+  timeunit 1ps; timeprecision 1fs;
+
+  import sdl_tb_pkg::*;
+
+  localparam int unsigned PHY_BITS = 20;
+
+  typedef struct packed {
+    logic en;
+    logic [PHY_BITS-1:0] data;
+  } line_t;
+
+  // DELAY LINE
+  line_t line[$];
+  line_t line_out = '0;
+  logic signal = 1'b0;
+  bit started = 0;
+  sdl_tb_rand rng;
+  logic [PHY_BITS-1:0] scheduled_flips[longint unsigned];
+
+  initial begin
+    flips_done = 0;
+    cycles_out = 0;
+    rx_data = '0;
+    rx_los = 1'b1;
+  end
+
+  always @(posedge tx_clk) begin
+    if (!started) begin
+      started = 1;
+      rng = new(seed, 32'h0CAB_1E00 + SALT);
+      repeat (delay_cycles) line.push_back('0);
+    end
+    line.push_back('{en: tx_en === 1'b1, data: tx_data});
+    while (line.size() > delay_cycles) line_out = line.pop_front();
+    signal <= line_out.en && connected;
+  end
+
+  // RECOVERED CLOCK
+  logic clock_raw = 1'b0;
+  always @(tx_clk) clock_raw <= #(clock_phase) tx_clk;
+  assign rx_clk = clock_raw && !(stop_clock && rx_los);
+
+  // RECEIVER
+  logic [PHY_BITS-1:0] previous_bits = '0;
+  logic [PHY_BITS-1:0] noise;
+  logic [PHY_BITS-1:0] flip_mask;
+  logic [2*PHY_BITS-1:0] joined;
+  bit receiving;
+  int unsigned flip_requests_done = 0;
+
+  always @(posedge clock_raw) begin
+    if (started) begin
+      receiving = signal && (rx_en === 1'b1 || !honour_rx_en);
+      rx_los <= !receiving;
+      noise = PHY_BITS'(rng.next());
+      flip_mask = '0;
+      if (scheduled_flips.exists(cycles_out)) begin
+        flip_mask = scheduled_flips[cycles_out];
+        scheduled_flips.delete(cycles_out);
+      end
+      if (flip_one_in != 0 && rng.below(flip_one_in) == 0) flip_mask[rng.below(PHY_BITS)] ^= 1'b1;
+      if (flip_requests != flip_requests_done) begin
+        flip_requests_done = flip_requests;
+        flip_mask[rng.below(PHY_BITS)] ^= 1'b1;
+      end
+      if (receiving) begin
+        joined = {line_out.data, previous_bits};
+        rx_data <= (PHY_BITS'(joined >> (PHY_BITS - bit_offset))) ^ (invert ? '1 : '0) ^ flip_mask;
+        if (flip_mask != 0) flips_done <= flips_done + $countones(flip_mask);
+      end else begin
+        rx_data <= noise;
+      end
+      previous_bits = line_out.data;
+      cycles_out <= cycles_out + 1;
+    end
+  end
+
+  // ERROR HOOKS
+  // Positions count receive cycles from now and bits in line order within a cycle.
+  task automatic flip_bits(input int unsigned cycles_ahead, input logic [PHY_BITS-1:0] mask);
+    longint unsigned at = cycles_out + longint'(cycles_ahead);
+    if (scheduled_flips.exists(at)) scheduled_flips[at] |= mask;
+    else scheduled_flips[at] = mask;
+  endtask
+
+  task automatic flip_burst(input int unsigned cycles_ahead, input int unsigned first_bit,
+                            input int unsigned length);
+    for (int unsigned i = 0; i < length; i++) begin
+      logic [PHY_BITS-1:0] mask = '0;
+      mask[(first_bit+i)%PHY_BITS] = 1'b1;
+      flip_bits(cycles_ahead + (first_bit + i) / PHY_BITS, mask);
+    end
+  endtask
+
+  task automatic flip_random(input int unsigned cycles_ahead);
+    logic [PHY_BITS-1:0] mask = '0;
+    mask[rng.below(PHY_BITS)] = 1'b1;
+    flip_bits(cycles_ahead, mask);
+  endtask
+
+endmodule

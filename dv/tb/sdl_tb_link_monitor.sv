@@ -1,0 +1,406 @@
+// Passive frame decoder of one codec's transmit word stream, with frame checks and counters.
+module sdl_tb_link_monitor #(
+    parameter int unsigned NL = 1,
+    parameter string NAME = "link"
+) (
+    input logic clk,
+    input logic [NL-1:0] word_valid,
+    input sdl_pkg::sdl_word_t [NL-1:0] word,
+    input logic [NL-1:0] word_err,
+    input logic [NL-1:0] tx_en,
+    input bit check_enable
+);
+  timeunit 1ps; timeprecision 1fs;
+
+  import sdl_pkg::*;
+  import sdl_tb_pkg::*;
+
+  localparam int unsigned SEQ_MOD = 128;
+
+  // COUNTERS
+  int unsigned frames_ended = 0;  // frames closed by a good END
+  time last_frame_time = 0;
+  int unsigned data_new = 0;
+  int unsigned data_resent = 0;
+  int unsigned fct_new = 0;
+  int unsigned fct_resent = 0;
+  int unsigned bc_new = 0;
+  int unsigned bc_resent = 0;
+  int unsigned bc_delayed = 0;
+  int unsigned idle_frames = 0;
+  int unsigned ack_words = 0;
+  int unsigned nack_words = 0;
+  int unsigned full_words = 0;
+  int unsigned align_columns = 0;
+  int unsigned aborts = 0;
+  int unsigned cc_words = 0;
+  int unsigned polarity_flips = 0;
+  int unsigned sequence_jumps = 0;
+  int unsigned frame_faults = 0;
+  longint unsigned sent_words[MAX_VCS];  // payload words of first transmissions
+  longint unsigned credit_words[MAX_VCS];  // credit granted by first FCT transmissions
+  logic [MAX_LANES-1:0] align_mask = '0;
+
+  // FRAME STATE
+  typedef enum logic [1:0] {
+    OPEN_NONE,
+    OPEN_DATA,
+    OPEN_FCT,
+    OPEN_IDLE
+  } open_e;
+
+  open_e open_kind = OPEN_NONE;
+  logic [15:0] open_param = '0;
+  logic [15:0] open_crc = '0;
+  int unsigned open_words = 0;
+  bit bc_open = 0;
+  logic [15:0] bc_param = '0;
+  logic [15:0] bc_crc = '0;
+  int unsigned bc_words = 0;
+  logic [SEQ_W-1:0] last_d = '1;
+  logic [SEQ_W-1:0] last_b = '1;
+  bit polarity_seen = 0;
+  logic last_polarity = 1'b0;
+  int unsigned idle_in_frame = 0;  // consecutive IDLE words inside an open data frame
+
+  // A data frame's length is fixed at its start from words already buffered, so a long run
+  // of IDLE words inside it means the transmitter has stalled.
+  localparam int unsigned STALL_WORDS = 2000;
+
+  initial begin
+    foreach (sent_words[v]) begin
+      sent_words[v]   = 0;
+      credit_words[v] = 0;
+    end
+  end
+
+  function automatic void fault(input string message);
+    frame_faults++;
+    if (check_enable) tb_error($sformatf("%s: %s", NAME, message));
+  endfunction
+
+  // After a core reset of either end both sequence spaces and all credit start over. The
+  // point is taken from this end's own stream, at the first frame numbered 0 with polarity
+  // 0 in a space (or an idle frame naming 127 for both) once every lane has left Active,
+  // because the end that was not reset keeps its old numbers until its link goes down.
+  bit restart_pending_d = 0;
+  bit restart_pending_b = 0;
+  bit restart_armed = 0;
+  logic [NL-1:0] lane_down = '0;
+  int unsigned restarts = 0;
+
+  function automatic void expect_restart();
+    restart_pending_d = 1;
+    restart_pending_b = 1;
+    restart_armed = 0;
+  endfunction
+
+  function automatic bit restart_pending();
+    return restart_pending_d || restart_pending_b;
+  endfunction
+
+  function automatic void restart_d();
+    restart_pending_d = 0;
+    restarts++;
+    last_d = '1;
+    polarity_seen = 0;
+    foreach (sent_words[v]) begin
+      sent_words[v]   = 0;
+      credit_words[v] = 0;
+    end
+  endfunction
+
+  function automatic void restart_b();
+    restart_pending_b = 0;
+    last_b = '1;
+  endfunction
+
+  function automatic void note_polarity(input logic polarity);
+    if (polarity_seen && polarity != last_polarity) polarity_flips++;
+    polarity_seen = 1;
+    last_polarity = polarity;
+  endfunction
+
+  // 0 new, 1 resend within the duplicate range, 2 anything else
+  function automatic int classify(input logic [SEQ_W-1:0] seq, input logic [SEQ_W-1:0] last);
+    logic [SEQ_W-1:0] behind;
+    if (seq == SEQ_W'(last + 1)) return 0;
+    behind = SEQ_W'(last - seq);
+    if (int'(behind) < DUP_RANGE) return 1;
+    return 2;
+  endfunction
+
+  function automatic void close_data_frame(input logic [15:0] crc_seen);
+    int kind;
+    logic [SEQ_W-1:0] seq;
+    logic [VC_W-1:0] vc;
+    logic [MULT_W-1:0] mult;
+    if (crc_seen != open_crc) begin
+      fault($sformatf(
+            "END CRC %04x, expected %04x (start p %04x, %0d words)",
+            crc_seen,
+            open_crc,
+            open_param,
+            open_words
+            ));
+      open_kind = OPEN_NONE;
+      return;
+    end
+    frames_ended++;
+    last_frame_time = $time;
+    seq = open_param[SEQ_W-1:0];
+    vc = open_param[10:8];
+    if (open_kind == OPEN_IDLE && restart_armed) begin
+      if (restart_pending_d && open_param == 16'h7F7F) restart_d();
+      if (restart_pending_b && open_param == 16'h7F7F) restart_b();
+    end else if (restart_armed && restart_pending_d && seq == 0 && !open_param[7]) begin
+      restart_d();
+    end
+    case (open_kind)
+      OPEN_DATA: begin
+        note_polarity(open_param[7]);
+        if (open_words == 0 || open_words > MAX_FRAME_WORDS) begin
+          fault($sformatf("data frame of %0d payload words", open_words));
+        end
+        if (open_param[15:11] != 0)
+          fault($sformatf("SDF p %04x has nonzero spare bits", open_param));
+        kind = classify(seq, last_d);
+        if (kind == 0) begin
+          last_d = seq;
+          data_new++;
+          sent_words[vc] += longint'(open_words);
+        end else if (kind == 1) begin
+          data_resent++;
+        end else begin
+          sequence_jumps++;
+          last_d = seq;
+        end
+      end
+      OPEN_FCT: begin
+        note_polarity(open_param[7]);
+        mult = open_param[15:11];
+        if (open_words != 0) fault("FCT frame with payload");
+        if (mult == 0) fault("FCT with multiplier 0");
+        kind = classify(seq, last_d);
+        if (kind == 0) begin
+          last_d = seq;
+          fct_new++;
+          credit_words[vc] += FCT_UNIT_WORDS * mult;
+        end else if (kind == 1) begin
+          fct_resent++;
+        end else begin
+          sequence_jumps++;
+          last_d = seq;
+        end
+      end
+      OPEN_IDLE: begin
+        note_polarity(open_param[7]);
+        idle_frames++;
+        if (open_words != 0) fault("idle frame with payload");
+        if (open_param[SEQ_W-1:0] != last_d || open_param[14:8] != last_b) begin
+          if (check_enable && sequence_jumps == 0) begin
+            fault($sformatf(
+                  "SIF names last D %0d and B %0d, monitor saw %0d and %0d",
+                  open_param[SEQ_W-1:0],
+                  open_param[14:8],
+                  last_d,
+                  last_b
+                  ));
+          end
+        end
+      end
+      default: ;
+    endcase
+    open_kind = OPEN_NONE;
+  endfunction
+
+  function automatic void close_bc_frame(input logic [15:0] crc_seen);
+    int kind;
+    logic [SEQ_W-1:0] seq;
+    bc_open = 0;
+    if (crc_seen != bc_crc) begin
+      fault($sformatf("broadcast END CRC %04x, expected %04x", crc_seen, bc_crc));
+      return;
+    end
+    if (bc_words != BC_BYTES / 4) fault($sformatf("broadcast frame of %0d words", bc_words));
+    frames_ended++;
+    last_frame_time = $time;
+    note_polarity(bc_param[7]);
+    if (bc_param[15]) bc_delayed++;
+    seq = bc_param[SEQ_W-1:0];
+    if (restart_armed && restart_pending_b && seq == 0 && !bc_param[7]) restart_b();
+    kind = classify(seq, last_b);
+    if (kind == 0) begin
+      last_b = seq;
+      bc_new++;
+    end else if (kind == 1) begin
+      bc_resent++;
+    end else begin
+      sequence_jumps++;
+      last_b = seq;
+    end
+  endfunction
+
+  function automatic void link_word(input sdl_word_t w);
+    logic [15:0] p;
+    p = cw_param(w.data);
+    if (w.k[0] && w.data[7:0] == K28_7) begin
+      if (!cw_known(w.data[15:8]) || w.k[3:1] != 0) begin
+        fault($sformatf("malformed control word %x", w));
+        return;
+      end
+      case (cw_of(
+          w.data
+      ))
+        CW_SDF, CW_SFCT, CW_SIF: begin
+          if (open_kind != OPEN_NONE) fault("start word inside an open frame");
+          if (bc_open) fault("start word inside a broadcast frame");
+          open_kind = cw_of(w.data) == CW_SDF ? OPEN_DATA :
+              cw_of(w.data) == CW_SFCT ? OPEN_FCT : OPEN_IDLE;
+          open_param = p;
+          open_crc = frame_crc_bits(16'hFFFF, 36'(p), 16);
+          open_words = 0;
+        end
+        CW_SBF: begin
+          if (bc_open) fault("SBF inside a broadcast frame");
+          if (open_kind == OPEN_IDLE) fault("broadcast nested in an idle frame");
+          bc_open  = 1;
+          bc_param = p;
+          bc_crc   = frame_crc_bits(16'hFFFF, 36'(p), 16);
+          bc_words = 0;
+        end
+        CW_END: begin
+          if (bc_open) close_bc_frame(p);
+          else if (open_kind != OPEN_NONE) close_data_frame(p);
+          else fault("END with no frame open");
+        end
+        CW_ACK: begin
+          ack_words++;
+          if (!cw_crc8_ok_tb(w)) fault($sformatf("ACK CRC-8 wrong %x", w.data));
+        end
+        CW_NACK: begin
+          nack_words++;
+          if (!cw_crc8_ok_tb(w)) fault($sformatf("NACK CRC-8 wrong %x", w.data));
+        end
+        CW_FULL: begin
+          full_words++;
+          if (!cw_crc8_ok_tb(w)) fault($sformatf("FULL CRC-8 wrong %x", w.data));
+          if (p[7:0] != 0) fault("FULL with nonzero parameter");
+        end
+        default: ;
+      endcase
+    end else begin
+      if (bc_open) begin
+        bc_crc = frame_crc_bits(bc_crc, {w.k, w.data}, 36);
+        bc_words++;
+      end else if (open_kind == OPEN_DATA) begin
+        open_crc = frame_crc_bits(open_crc, {w.k, w.data}, 36);
+        open_words++;
+      end else if (open_kind != OPEN_NONE) begin
+        open_words++;
+        open_crc = frame_crc_bits(open_crc, {w.k, w.data}, 36);
+      end else begin
+        fault($sformatf("data word %x outside a frame", w));
+      end
+    end
+  endfunction
+
+  function automatic bit cw_crc8_ok_tb(input sdl_word_t w);
+    return word_crc8(w.data[23:8]) == w.data[31:24];
+  endfunction
+
+  function automatic string summary();
+    return $sformatf(
+        {
+          "frames %0d, data %0d new %0d resent, fct %0d new %0d resent, ",
+          "broadcast %0d new %0d resent %0d delayed, idle %0d, ack %0d, nack %0d, ",
+          "full %0d, align %0d, abort %0d, polarity flips %0d, sequence jumps %0d"
+        },
+        frames_ended,
+        data_new,
+        data_resent,
+        fct_new,
+        fct_resent,
+        bc_new,
+        bc_resent,
+        bc_delayed,
+        idle_frames,
+        ack_words,
+        nack_words,
+        full_words,
+        align_columns,
+        aborts,
+        polarity_flips,
+        sequence_jumps
+    );
+  endfunction
+
+  // COLUMNS
+  always @(posedge clk) begin
+    bit align_seen;
+    bit abort_seen;
+    align_seen = 0;
+    abort_seen = 0;
+
+    for (int l = 0; l < NL; l++) begin
+      if (word_valid[l] === 1'b1) begin
+        if (word_err[l]) begin
+          open_kind = OPEN_NONE;
+          bc_open   = 0;
+          continue;
+        end
+        if (is_cw(word[l])) begin
+          case (cw_of(
+              word[l].data
+          ))
+            CW_IDLE: begin
+              if (open_kind == OPEN_DATA && ++idle_in_frame == STALL_WORDS) begin
+                fault($sformatf(
+                      "data frame (start p %04x) stalled after %0d payload words",
+                      open_param,
+                      open_words
+                      ));
+              end
+              continue;
+            end
+            CW_INIT1, CW_INIT2, CW_INIT3, CW_LOS, CW_STANDBY: begin
+              lane_down[l] = 1'b1;
+              continue;
+            end
+            CW_CC: begin
+              cc_words++;
+              continue;
+            end
+            CW_ALIGN: begin
+              if (!cw_crc8_ok_tb(word[l])) fault($sformatf("ALIGN CRC-8 wrong %x", word[l].data));
+              if (!align_seen) align_columns++;
+              align_seen = 1;
+              align_mask = word[l].data[16+:MAX_LANES];
+              if (word[l].data[20]) abort_seen = 1;
+              continue;
+            end
+            default: ;
+          endcase
+        end
+        idle_in_frame = 0;
+        lane_down[l]  = 1'b0;
+        link_word(word[l]);
+      end
+    end
+    if (abort_seen) begin
+      aborts++;
+      open_kind = OPEN_NONE;
+      bc_open   = 0;
+    end
+
+    for (int l = 0; l < NL; l++) if (tx_en[l] !== 1'b1) lane_down[l] = 1'b1;
+    if (lane_down == '1) restart_armed = 1;
+
+    // a transmitter that stops leaves its open frames unfinished
+    if (tx_en == '0) begin
+      open_kind = OPEN_NONE;
+      bc_open   = 0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1201 @@
+// Two codecs back to back through cable models, with traffic, scoreboards and tests.
+module sdl_tb_top #(
+    parameter bit BUILD_SMALL = 1'b1
+);
+  timeunit 1ps; timeprecision 1fs;
+
+  import sdl_pkg::*;
+  import sdl_tb_pkg::*;
+
+  // BUILD
+  localparam sdl_cfg_t CFG = BUILD_SMALL ? SDL_CFG_SMALL : SDL_CFG_LARGE;
+  localparam int unsigned DP = CFG.dp_words;
+
+  // Same fields as sdl_axis32_req_t and sdl_axis64_req_t, sized by the build.
+  typedef struct packed {
+    logic tvalid;
+    logic [32*DP-1:0] tdata;
+    logic [4*DP-1:0] tkeep;
+    logic tlast;
+    logic tuser;
+  } axis_req_t;
+
+  typedef sdl_axis_rsp_t axis_rsp_t;
+  typedef sdl_apb_req_t apb_req_t;
+  typedef sdl_apb_rsp_t apb_rsp_t;
+  typedef sdl_bc_req_t bc_req_t;
+  typedef sdl_bc_rsp_t bc_rsp_t;
+
+  localparam int unsigned NL = CFG.num_lanes;
+  localparam int unsigned NV = CFG.num_vcs;
+  localparam int unsigned ENDS = 2;  // end A is index 0, end B is index 1
+  localparam real CLOCK_PERIOD_PS = 3200.0;
+  localparam int unsigned CABLE_100M_CYCLES = 156;
+
+  // TEST SETTINGS
+  string test_name = "bringup";
+  int unsigned seed = 1;
+  longint unsigned timeout_cycles = 2_000_000;
+  real ppm[ENDS] = '{0.0, 0.0};
+  real clock_start[ENDS] = '{200.0, 1300.0};
+
+  // CLOCKS AND RESETS
+  logic clk_a = 1'b0;
+  logic clk_b = 1'b0;
+  logic rst_n_a = 1'b1;
+  logic rst_n_b = 1'b1;
+  logic [NL-1:0] rx_rst_n_a = '1;
+  logic [NL-1:0] rx_rst_n_b = '1;
+  bit clocks_running = 0;
+
+  // POWER-ON RESET
+  // Resets fall at 1 ps, ahead of the first clock edge, so every asynchronous reset sees
+  // an edge and the flops leave their random initial state as they would in silicon.
+  // Assertions stay off until four clock edges have passed with reset held, because
+  // reset nets that start low from a random initial value give no edge to react to.
+  initial begin
+    $assertoff;
+    #1;
+    rst_n_a = 1'b0;
+    rst_n_b = 1'b0;
+    rx_rst_n_a = '0;
+    rx_rst_n_b = '0;
+    wait (clocks_running);
+    repeat (4) @(posedge clk_a);
+    repeat (4) @(posedge clk_b);
+    $asserton;
+  end
+
+  initial begin
+    wait (clocks_running);
+    #(clock_start[0]);
+    forever #(CLOCK_PERIOD_PS / 2.0 * (1.0 - ppm[0] * 1.0e-6)) clk_a = ~clk_a;
+  end
+
+  initial begin
+    wait (clocks_running);
+    #(clock_start[1]);
+    forever #(CLOCK_PERIOD_PS / 2.0 * (1.0 - ppm[1] * 1.0e-6)) clk_b = ~clk_b;
+  end
+
+  // CODEC PORTS
+  logic [NL-1:0][19:0] tx_data_a, tx_data_b, rx_data_a, rx_data_b;
+  logic [NL-1:0] tx_en_a, tx_en_b, rx_en_a, rx_en_b, rx_los_a, rx_los_b, rx_clk_a, rx_clk_b;
+  axis_req_t [NV-1:0] s_axis_req_a, s_axis_req_b, m_axis_req_a, m_axis_req_b;
+  axis_rsp_t [NV-1:0] s_axis_rsp_a, s_axis_rsp_b, m_axis_rsp_a, m_axis_rsp_b;
+  bc_req_t s_bc_req_a, s_bc_req_b, m_bc_req_a, m_bc_req_b;
+  bc_rsp_t s_bc_rsp_a, s_bc_rsp_b, m_bc_rsp_a, m_bc_rsp_b;
+  apb_req_t apb_req_a, apb_req_b;
+  apb_rsp_t apb_rsp_a, apb_rsp_b;
+  logic slot_tick_a = 1'b0;
+  logic slot_tick_b = 1'b0;
+  logic irq_a, irq_b;
+
+  sdl_codec #(
+      .CFG(CFG),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .bc_req_t(bc_req_t),
+      .bc_rsp_t(bc_rsp_t)
+  ) u_codec_a (
+      .clk(clk_a),
+      .rst_n(rst_n_a),
+      .tx_data(tx_data_a),
+      .tx_en(tx_en_a),
+      .rx_clk(rx_clk_a),
+      .rx_rst_n(rx_rst_n_a),
+      .rx_data(rx_data_a),
+      .rx_en(rx_en_a),
+      .rx_los(rx_los_a),
+      .s_axis_req(s_axis_req_a),
+      .s_axis_rsp(s_axis_rsp_a),
+      .m_axis_req(m_axis_req_a),
+      .m_axis_rsp(m_axis_rsp_a),
+      .s_bc_req(s_bc_req_a),
+      .s_bc_rsp(s_bc_rsp_a),
+      .m_bc_req(m_bc_req_a),
+      .m_bc_rsp(m_bc_rsp_a),
+      .apb_req(apb_req_a),
+      .apb_rsp(apb_rsp_a),
+      .slot_tick(slot_tick_a),
+      .irq(irq_a)
+  );
+
+  sdl_codec #(
+      .CFG(CFG),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .bc_req_t(bc_req_t),
+      .bc_rsp_t(bc_rsp_t)
+  ) u_codec_b (
+      .clk(clk_b),
+      .rst_n(rst_n_b),
+      .tx_data(tx_data_b),
+      .tx_en(tx_en_b),
+      .rx_clk(rx_clk_b),
+      .rx_rst_n(rx_rst_n_b),
+      .rx_data(rx_data_b),
+      .rx_en(rx_en_b),
+      .rx_los(rx_los_b),
+      .s_axis_req(s_axis_req_b),
+      .s_axis_rsp(s_axis_rsp_b),
+      .m_axis_req(m_axis_req_b),
+      .m_axis_rsp(m_axis_rsp_b),
+      .s_bc_req(s_bc_req_b),
+      .s_bc_rsp(s_bc_rsp_b),
+      .m_bc_req(m_bc_req_b),
+      .m_bc_rsp(m_bc_rsp_b),
+      .apb_req(apb_req_b),
+      .apb_rsp(apb_rsp_b),
+      .slot_tick(slot_tick_b),
+      .irq(irq_b)
+  );
+
+  // CABLES
+  // Index 0 carries A to B, index 1 carries B to A. The receiver's recovered clock is the
+  // sender's clock delayed, so a ppm offset between the two core clocks is the offset
+  // that each elastic buffer sees.
+  int unsigned cable_delay[ENDS][NL];
+  real cable_phase[ENDS][NL];
+  int unsigned cable_offset[ENDS][NL];
+  bit cable_connected[ENDS][NL];
+  bit cable_invert[ENDS][NL];
+  bit cable_honour_rx_en[ENDS][NL];
+  bit cable_stop_clock[ENDS][NL];
+  int unsigned cable_flip_one_in[ENDS][NL];
+  int unsigned cable_flip_requests[ENDS][NL];
+  int unsigned cable_flips[ENDS][NL];
+  longint unsigned cable_cycles[ENDS][NL];
+
+  for (genvar l = 0; l < NL; l++) begin : g_lane
+    sdl_tb_cable #(
+        .SALT(16 * l)
+    ) u_cable_ab (
+        .tx_clk(clk_a),
+        .tx_data(tx_data_a[l]),
+        .tx_en(tx_en_a[l]),
+        .rx_clk(rx_clk_b[l]),
+        .rx_data(rx_data_b[l]),
+        .rx_los(rx_los_b[l]),
+        .rx_en(rx_en_b[l]),
+        .seed(seed),
+        .delay_cycles(cable_delay[0][l]),
+        .clock_phase(cable_phase[0][l]),
+        .bit_offset(cable_offset[0][l]),
+        .connected(cable_connected[0][l]),
+        .invert(cable_invert[0][l]),
+        .honour_rx_en(cable_honour_rx_en[0][l]),
+        .stop_clock(cable_stop_clock[0][l]),
+        .flip_one_in(cable_flip_one_in[0][l]),
+        .flip_requests(cable_flip_requests[0][l]),
+        .flips_done(cable_flips[0][l]),
+        .cycles_out(cable_cycles[0][l])
+    );
+
+    sdl_tb_cable #(
+        .SALT(16 * l + 1)
+    ) u_cable_ba (
+        .tx_clk(clk_b),
+        .tx_data(tx_data_b[l]),
+        .tx_en(tx_en_b[l]),
+        .rx_clk(rx_clk_a[l]),
+        .rx_data(rx_data_a[l]),
+        .rx_los(rx_los_a[l]),
+        .rx_en(rx_en_a[l]),
+        .seed(seed),
+        .delay_cycles(cable_delay[1][l]),
+        .clock_phase(cable_phase[1][l]),
+        .bit_offset(cable_offset[1][l]),
+        .connected(cable_connected[1][l]),
+        .invert(cable_invert[1][l]),
+        .honour_rx_en(cable_honour_rx_en[1][l]),
+        .stop_clock(cable_stop_clock[1][l]),
+        .flip_one_in(cable_flip_one_in[1][l]),
+        .flip_requests(cable_flip_requests[1][l]),
+        .flips_done(cable_flips[1][l]),
+        .cycles_out(cable_cycles[1][l])
+    );
+  end
+
+  // TRAFFIC
+  bit source_enable[ENDS][NV];
+  int unsigned source_min_bytes[ENDS][NV];
+  int unsigned source_max_bytes[ENDS][NV];
+  int unsigned source_gap[ENDS][NV];
+  int unsigned source_tuser[ENDS][NV];
+  int unsigned source_empty_last[ENDS][NV];
+  int unsigned source_done[ENDS][NV];
+  bit source_busy[ENDS][NV];
+  int unsigned sink_ready[ENDS][NV];
+  bit bc_enable[ENDS];
+  int unsigned bc_gap[ENDS];
+  int unsigned bc_sent[ENDS];
+  int unsigned bc_ready[ENDS];
+
+  for (genvar v = 0; v < NV; v++) begin : g_vc
+    sdl_tb_axis_source #(
+        .axis_req_t(axis_req_t),
+        .axis_rsp_t(axis_rsp_t),
+        .SALT(v)
+    ) u_source_a (
+        .clk(clk_a),
+        .req(s_axis_req_a[v]),
+        .rsp(s_axis_rsp_a[v]),
+        .seed(seed),
+        .enable(source_enable[0][v]),
+        .min_bytes(source_min_bytes[0][v]),
+        .max_bytes(source_max_bytes[0][v]),
+        .gap_percent(source_gap[0][v]),
+        .tuser_percent(source_tuser[0][v]),
+        .empty_last_percent(source_empty_last[0][v]),
+        .packets_done(source_done[0][v]),
+        .busy(source_busy[0][v])
+    );
+
+    sdl_tb_axis_source #(
+        .axis_req_t(axis_req_t),
+        .axis_rsp_t(axis_rsp_t),
+        .SALT(16 + v)
+    ) u_source_b (
+        .clk(clk_b),
+        .req(s_axis_req_b[v]),
+        .rsp(s_axis_rsp_b[v]),
+        .seed(seed),
+        .enable(source_enable[1][v]),
+        .min_bytes(source_min_bytes[1][v]),
+        .max_bytes(source_max_bytes[1][v]),
+        .gap_percent(source_gap[1][v]),
+        .tuser_percent(source_tuser[1][v]),
+        .empty_last_percent(source_empty_last[1][v]),
+        .packets_done(source_done[1][v]),
+        .busy(source_busy[1][v])
+    );
+
+    sdl_tb_axis_sink #(
+        .axis_req_t(axis_req_t),
+        .axis_rsp_t(axis_rsp_t),
+        .SALT(v),
+        .NAME($sformatf("sink a vc%0d", v))
+    ) u_sink_a (
+        .clk(clk_a),
+        .rst_n(rst_n_a),
+        .req(m_axis_req_a[v]),
+        .rsp(m_axis_rsp_a[v]),
+        .seed(seed),
+        .ready_percent(sink_ready[0][v])
+    );
+
+    sdl_tb_axis_sink #(
+        .axis_req_t(axis_req_t),
+        .axis_rsp_t(axis_rsp_t),
+        .SALT(16 + v),
+        .NAME($sformatf("sink b vc%0d", v))
+    ) u_sink_b (
+        .clk(clk_b),
+        .rst_n(rst_n_b),
+        .req(m_axis_req_b[v]),
+        .rsp(m_axis_rsp_b[v]),
+        .seed(seed),
+        .ready_percent(sink_ready[1][v])
+    );
+  end
+
+  sdl_tb_bc_source #(
+      .bc_req_t(bc_req_t),
+      .bc_rsp_t(bc_rsp_t),
+      .SALT(0)
+  ) u_bc_source_a (
+      .clk(clk_a),
+      .req(s_bc_req_a),
+      .rsp(s_bc_rsp_a),
+      .seed(seed),
+      .enable(bc_enable[0]),
+      .gap_percent(bc_gap[0]),
+      .sent(bc_sent[0])
+  );
+
+  sdl_tb_bc_source #(
+      .bc_req_t(bc_req_t),
+      .bc_rsp_t(bc_rsp_t),
+      .SALT(1)
+  ) u_bc_source_b (
+      .clk(clk_b),
+      .req(s_bc_req_b),
+      .rsp(s_bc_rsp_b),
+      .seed(seed),
+      .enable(bc_enable[1]),
+      .gap_percent(bc_gap[1]),
+      .sent(bc_sent[1])
+  );
+
+  sdl_tb_bc_sink #(
+      .bc_req_t(bc_req_t),
+      .bc_rsp_t(bc_rsp_t),
+      .SALT(0),
+      .NAME("broadcast sink a")
+  ) u_bc_sink_a (
+      .clk(clk_a),
+      .rst_n(rst_n_a),
+      .req(m_bc_req_a),
+      .rsp(m_bc_rsp_a),
+      .seed(seed),
+      .ready_percent(bc_ready[0])
+  );
+
+  sdl_tb_bc_sink #(
+      .bc_req_t(bc_req_t),
+      .bc_rsp_t(bc_rsp_t),
+      .SALT(1),
+      .NAME("broadcast sink b")
+  ) u_bc_sink_b (
+      .clk(clk_b),
+      .rst_n(rst_n_b),
+      .req(m_bc_req_b),
+      .rsp(m_bc_rsp_b),
+      .seed(seed),
+      .ready_percent(bc_ready[1])
+  );
+
+  sdl_tb_apb_master #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .NAME("apb a")
+  ) u_apb_a (
+      .clk(clk_a),
+      .req(apb_req_a),
+      .rsp(apb_rsp_a)
+  );
+
+  sdl_tb_apb_master #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .NAME("apb b")
+  ) u_apb_b (
+      .clk(clk_b),
+      .req(apb_req_b),
+      .rsp(apb_rsp_b)
+  );
+
+  // REFERENCE MODEL
+  sdl_tb_scoreboard #(
+      .NV(NV),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .bc_req_t(bc_req_t),
+      .bc_rsp_t(bc_rsp_t),
+      .NAME("a_to_b")
+  ) u_score_ab (
+      .src_clk(clk_a),
+      .src_rst_n(rst_n_a),
+      .s_axis_req(s_axis_req_a),
+      .s_axis_rsp(s_axis_rsp_a),
+      .s_bc_req(s_bc_req_a),
+      .s_bc_rsp(s_bc_rsp_a),
+      .dst_clk(clk_b),
+      .dst_rst_n(rst_n_b),
+      .m_axis_req(m_axis_req_b),
+      .m_axis_rsp(m_axis_rsp_b),
+      .m_bc_req(m_bc_req_b),
+      .m_bc_rsp(m_bc_rsp_b)
+  );
+
+  sdl_tb_scoreboard #(
+      .NV(NV),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .bc_req_t(bc_req_t),
+      .bc_rsp_t(bc_rsp_t),
+      .NAME("b_to_a")
+  ) u_score_ba (
+      .src_clk(clk_b),
+      .src_rst_n(rst_n_b),
+      .s_axis_req(s_axis_req_b),
+      .s_axis_rsp(s_axis_rsp_b),
+      .s_bc_req(s_bc_req_b),
+      .s_bc_rsp(s_bc_rsp_b),
+      .dst_clk(clk_a),
+      .dst_rst_n(rst_n_a),
+      .m_axis_req(m_axis_req_a),
+      .m_axis_rsp(m_axis_rsp_a),
+      .m_bc_req(m_bc_req_a),
+      .m_bc_rsp(m_bc_rsp_a)
+  );
+
+  // WIRE MONITORS
+  bit wire_checks = 1;
+  logic [NL-1:0] word_valid_a, word_valid_b, word_err_a, word_err_b;
+  sdl_word_t [NL-1:0] word_a, word_b;
+  bit [NL-1:0] lane_active_a, lane_active_b;
+  int unsigned code_errors_a[NL], code_errors_b[NL];
+  int unsigned init_words_a[NL], init_words_b[NL];
+  int unsigned lane_words_a[NL], lane_words_b[NL];
+
+  for (genvar l = 0; l < NL; l++) begin : g_wire
+    sdl_tb_lane_monitor #(
+        .NAME($sformatf("wire a lane%0d", l))
+    ) u_lane_a (
+        .clk(clk_a),
+        .tx_data(tx_data_a[l]),
+        .tx_en(tx_en_a[l]),
+        .check_enable(wire_checks),
+        .word_valid(word_valid_a[l]),
+        .word(word_a[l]),
+        .word_err(word_err_a[l]),
+        .lane_active(lane_active_a[l]),
+        .code_errors(code_errors_a[l]),
+        .init_words(init_words_a[l]),
+        .lane_words(lane_words_a[l])
+    );
+
+    sdl_tb_lane_monitor #(
+        .NAME($sformatf("wire b lane%0d", l))
+    ) u_lane_b (
+        .clk(clk_b),
+        .tx_data(tx_data_b[l]),
+        .tx_en(tx_en_b[l]),
+        .check_enable(wire_checks),
+        .word_valid(word_valid_b[l]),
+        .word(word_b[l]),
+        .word_err(word_err_b[l]),
+        .lane_active(lane_active_b[l]),
+        .code_errors(code_errors_b[l]),
+        .init_words(init_words_b[l]),
+        .lane_words(lane_words_b[l])
+    );
+  end
+
+  sdl_tb_link_monitor #(
+      .NL  (NL),
+      .NAME("wire a")
+  ) u_link_a (
+      .clk(clk_a),
+      .word_valid(word_valid_a),
+      .word(word_a),
+      .word_err(word_err_a),
+      .tx_en(tx_en_a),
+      .check_enable(wire_checks)
+  );
+
+  sdl_tb_link_monitor #(
+      .NL  (NL),
+      .NAME("wire b")
+  ) u_link_b (
+      .clk(clk_b),
+      .word_valid(word_valid_b),
+      .word(word_b),
+      .word_err(word_err_b),
+      .tx_en(tx_en_b),
+      .check_enable(wire_checks)
+  );
+
+  // PORT CHECKS IN RESET
+  // Sampled at clock edges while the reset input is low, so the asynchronous assertion
+  // itself is not checked between edges.
+  function automatic void check_reset_ports(input string end_name, input axis_rsp_t [NV-1:0] s_rsp,
+                                            input axis_req_t [NV-1:0] m_req, input bc_rsp_t bc_rsp,
+                                            input bc_req_t bc_req, input apb_rsp_t apb_rsp);
+    for (int v = 0; v < NV; v++) begin
+      if (s_rsp[v].tready !== 1'b0)
+        tb_error($sformatf("%s: vc%0d tready %b in reset", end_name, v, s_rsp[v].tready));
+      if (m_req[v].tvalid !== 1'b0)
+        tb_error($sformatf("%s: vc%0d tvalid %b in reset", end_name, v, m_req[v].tvalid));
+    end
+    if (bc_rsp.ready !== 1'b0)
+      tb_error($sformatf("%s: broadcast ready %b in reset", end_name, bc_rsp.ready));
+    if (bc_req.valid !== 1'b0)
+      tb_error($sformatf("%s: broadcast valid %b in reset", end_name, bc_req.valid));
+    if (apb_rsp.pready !== 1'b0)
+      tb_error($sformatf("%s: pready %b in reset", end_name, apb_rsp.pready));
+  endfunction
+
+  // Resets are low from time zero, so a register with an asynchronous reset takes its reset
+  // value at the first clock edge. Checks start at the third edge.
+  int unsigned reset_checks = 0;
+  int unsigned edges_a = 0;
+  int unsigned edges_b = 0;
+
+  always @(posedge clk_a) begin
+    if (edges_a < 2) edges_a++;
+    else if (rst_n_a === 1'b0) begin
+      check_reset_ports("end a", s_axis_rsp_a, m_axis_req_a, s_bc_rsp_a, m_bc_req_a, apb_rsp_a);
+      reset_checks++;
+    end
+  end
+
+  always @(posedge clk_b) begin
+    if (edges_b < 2) edges_b++;
+    else if (rst_n_b === 1'b0) begin
+      check_reset_ports("end b", s_axis_rsp_b, m_axis_req_b, s_bc_rsp_b, m_bc_req_b, apb_rsp_b);
+      reset_checks++;
+    end
+  end
+
+  // CREDIT INVARIANT
+  // First transmissions of a VC, in payload words, never exceed the credit granted by the
+  // far end's first FCT transmissions. The check pauses from a core reset until both word
+  // streams have shown their restart point.
+  bit credit_check = 1;
+  int unsigned credit_faults = 0;
+
+  always @(posedge clk_a) begin
+    if (credit_check && !u_link_a.restart_pending() && !u_link_b.restart_pending()) begin
+      for (int v = 0; v < NV; v++) begin
+        if (u_link_a.sent_words[v] > u_link_b.credit_words[v] && credit_faults < 10) begin
+          credit_faults++;
+          tb_error($sformatf(
+                   "a vc%0d sent %0d words against %0d words of credit",
+                   v,
+                   u_link_a.sent_words[v],
+                   u_link_b.credit_words[v]
+                   ));
+        end
+        if (u_link_b.sent_words[v] > u_link_a.credit_words[v] && credit_faults < 10) begin
+          credit_faults++;
+          tb_error($sformatf(
+                   "b vc%0d sent %0d words against %0d words of credit",
+                   v,
+                   u_link_b.sent_words[v],
+                   u_link_a.credit_words[v]
+                   ));
+        end
+      end
+    end
+  end
+
+  // WATCHDOG
+  longint unsigned cycle_count = 0;
+
+  always @(posedge clk_a) begin
+    cycle_count <= cycle_count + 1;
+    if (cycle_count == timeout_cycles) begin
+      tb_error($sformatf("watchdog: test still running after %0d cycles", timeout_cycles));
+      finish_test();
+    end
+  end
+
+  // TEST HELPERS
+  task automatic cycles(input int unsigned count);
+    repeat (count) @(posedge clk_a);
+  endtask
+
+  task automatic set_cables(input int unsigned delay);
+    for (int d = 0; d < ENDS; d++) begin
+      for (int l = 0; l < NL; l++) begin
+        cable_delay[d][l] = delay + 2 * l;
+        cable_phase[d][l] = 700.0 + 400.0 * real'(l) + 900.0 * real'(d);
+        cable_offset[d][l] = (7 * l + 13 * d + seed) % 20;
+        cable_connected[d][l] = 1;
+        cable_invert[d][l] = 0;
+        cable_honour_rx_en[d][l] = 1;
+        cable_stop_clock[d][l] = 0;
+        cable_flip_one_in[d][l] = 0;
+        cable_flip_requests[d][l] = 0;
+      end
+    end
+  endtask
+
+  task automatic set_traffic(input bit on, input int unsigned max_bytes, input int unsigned gap,
+                             input int unsigned ready);
+    for (int e = 0; e < ENDS; e++) begin
+      for (int v = 0; v < NV; v++) begin
+        source_enable[e][v] = on;
+        source_min_bytes[e][v] = 1;
+        source_max_bytes[e][v] = max_bytes;
+        source_gap[e][v] = gap;
+        source_tuser[e][v] = 10;
+        source_empty_last[e][v] = 20;
+        sink_ready[e][v] = ready;
+      end
+    end
+  endtask
+
+  task automatic stop_sources();
+    for (int e = 0; e < ENDS; e++) begin
+      for (int v = 0; v < NV; v++) source_enable[e][v] = 0;
+      bc_enable[e] = 0;
+    end
+  endtask
+
+  function automatic bit sources_busy();
+    for (int e = 0; e < ENDS; e++) for (int v = 0; v < NV; v++) if (source_busy[e][v]) return 1;
+    return 0;
+  endfunction
+
+  // Link up is taken from the wire: both ends have closed a frame after the call.
+  task automatic wait_link_up(input int unsigned limit, input string what);
+    int unsigned frames_a = u_link_a.frames_ended;
+    int unsigned frames_b = u_link_b.frames_ended;
+    int unsigned waited = 0;
+    while (u_link_a.frames_ended == frames_a || u_link_b.frames_ended == frames_b) begin
+      @(posedge clk_a);
+      if (++waited == limit) begin
+        tb_error($sformatf("link not up %0d cycles after %s", limit, what));
+        finish_test();
+      end
+    end
+    tb_note($sformatf("link up %0d cycles after %s", waited, what));
+  endtask
+
+  task automatic drain(input int unsigned limit);
+    int unsigned waited = 0;
+    stop_sources();
+    while (sources_busy() || u_score_ab.outstanding() != 0 || u_score_ba.outstanding() != 0) begin
+      @(posedge clk_a);
+      if (++waited == limit) begin
+        tb_error($sformatf(
+                 "traffic not drained after %0d cycles (%0d and %0d outstanding)",
+                 limit,
+                 u_score_ab.outstanding(),
+                 u_score_ba.outstanding()
+                 ));
+        return;
+      end
+    end
+    cycles(500);
+  endtask
+
+  task automatic power_up(input int unsigned reset_cycles);
+    clocks_running = 1;
+    cycles(reset_cycles);
+    @(posedge clk_a);
+    rx_rst_n_a <= '1;
+    rst_n_a <= 1'b1;
+    @(posedge clk_b);
+    rx_rst_n_b <= '1;
+    rst_n_b <= 1'b1;
+  endtask
+
+  // Both reset inputs go low at once, between clock edges, as an asynchronous reset would.
+  task automatic reset_core(input int unsigned which, input int unsigned length);
+    #(CLOCK_PERIOD_PS * 0.3);
+    if (which == 0) rst_n_a = 1'b0;
+    else rst_n_b = 1'b0;
+    u_link_a.expect_restart();
+    u_link_b.expect_restart();
+    fork
+      watch_far_end(which);
+    join_none
+    cycles(length);
+    if (which == 0) begin
+      @(posedge clk_a);
+      rst_n_a <= 1'b1;
+    end else begin
+      @(posedge clk_b);
+      rst_n_b <= 1'b1;
+    end
+  endtask
+
+  // After a reset of one end, the other end may still start packets until its own lanes
+  // leave Active, and those may be discarded by the peer reset.
+  task automatic watch_far_end(input int unsigned reset_end);
+    int unsigned waited = 0;
+    forever begin
+      @(posedge clk_a);
+      if (reset_end == 0 && lane_active_b == '0) begin
+        u_score_ba.allow_loss("end b left Active");
+        return;
+      end
+      if (reset_end == 1 && lane_active_a == '0) begin
+        u_score_ab.allow_loss("end a left Active");
+        return;
+      end
+      if (++waited == 100_000) begin
+        tb_error("far end lanes never left Active after a core reset");
+        return;
+      end
+    end
+  endtask
+
+  // REGISTERS
+  // Offsets and fields from the register map in the interface document.
+  localparam logic [11:0] REG_CONFIG = 12'h000;
+  localparam logic [11:0] REG_LINK_STATUS = 12'h00C;
+  localparam logic [11:0] REG_LANE_CTRL = 12'h100;  // lane 0, lanes follow at a stride
+  localparam logic [11:0] REG_LANE_STATUS = 12'h104;
+  localparam logic [11:0] REG_LANE_STRIDE = 12'h020;
+  localparam int unsigned LANE_START_BIT = 0;
+  localparam int unsigned AUTO_START_BIT = 1;
+  localparam int unsigned RX_INVERTED_BIT = 4;
+
+  task automatic read_register(input int unsigned which, input logic [11:0] address,
+                               output logic [31:0] value);
+    if (which == 0) u_apb_a.read(address, value);
+    else u_apb_b.read(address, value);
+  endtask
+
+  // CONFIG holds lanes, datapath words and VCs in bits 3:0, 7:4 and 11:8.
+  function automatic void check_config(input string end_name, input logic [31:0] value);
+    logic [31:0] expected = {20'd0, 4'(NV), 4'(DP), 4'(NL)};
+    if (value !== expected) begin
+      tb_error($sformatf("%s: CONFIG reads %08x, expected %08x", end_name, value, expected));
+    end
+  endfunction
+
+  task automatic check_lane_state(input int unsigned which, input int unsigned lane,
+                                  input sdl_lane_state_e state, input bit inverted);
+    logic [31:0] value;
+    read_register(which, REG_LANE_STATUS + 12'(lane) * REG_LANE_STRIDE, value);
+    if (value[3:0] != state || value[RX_INVERTED_BIT] != inverted) begin
+      tb_error($sformatf(
+               "end %s lane %0d: LANE_STATUS %08x, expected state %0d inverted %b",
+               which == 0 ? "a" : "b",
+               lane,
+               value,
+               state,
+               inverted
+               ));
+    end
+  endtask
+
+  // Lanes join the transmit mask one by one, so the mask is polled for a while.
+  task automatic check_link_up(input int unsigned which);
+    logic [31:0] value;
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      read_register(which, REG_LINK_STATUS, value);
+      if (value[0] === 1'b1 && value[8+:NL] == '1) return;
+      cycles(100);
+    end
+    tb_error($sformatf(
+             "end %s: LINK_STATUS %08x, expected the link up on every lane",
+             which == 0 ? "a" : "b",
+             value
+             ));
+  endtask
+
+  task automatic set_lane_start(input int unsigned which, input int unsigned lane,
+                                input bit lane_start, input bit auto_start);
+    logic [31:0] value;
+    logic [11:0] address;
+    address = REG_LANE_CTRL + 12'(lane) * REG_LANE_STRIDE;
+    if (which == 0) u_apb_a.read(address, value);
+    else u_apb_b.read(address, value);
+    value[LANE_START_BIT] = lane_start;
+    value[AUTO_START_BIT] = auto_start;
+    if (which == 0) u_apb_a.write(address, value);
+    else u_apb_b.write(address, value);
+  endtask
+
+  // TESTS
+  task automatic test_bringup(input bit with_traffic);
+    wait_link_up(50_000, "reset");
+    for (int e = 0; e < ENDS; e++) begin
+      check_link_up(e);
+      for (int l = 0; l < NL; l++) check_lane_state(e, l, LS_ACTIVE, cable_invert[1-e][l]);
+    end
+    if (with_traffic) begin
+      set_traffic(1, 64, 30, 80);
+      cycles(5_000);
+    end
+    drain(100_000);
+  endtask
+
+  // End B is disabled and end A set to AutoStart. A must stay silent until B starts.
+  task automatic test_autostart();
+    int unsigned init_words;
+    fork
+      for (int l = 0; l < NL; l++) set_lane_start(1, l, 0, 0);
+      for (int l = 0; l < NL; l++) set_lane_start(0, l, 0, 1);
+    join
+    cycles(20_000);
+    init_words = init_words_a[0];
+    for (int l = 0; l < NL; l++) begin
+      check_lane_state(0, l, LS_WAIT, 0);
+      check_lane_state(1, l, LS_DISABLED, 0);
+    end
+    repeat (5_000) begin
+      @(posedge clk_a);
+      if (tx_en_a != '0) begin
+        tb_error("end a transmits while waiting in AutoStart");
+        break;
+      end
+    end
+    if (init_words_a[0] != init_words) begin
+      tb_error($sformatf(
+               "end a in AutoStart sent %0d INIT words with the far end disabled",
+               init_words_a[0] - init_words
+               ));
+    end
+    if (lane_active_a != '0 || lane_active_b != '0)
+      tb_error("a lane is Active with end b disabled");
+    for (int l = 0; l < NL; l++) set_lane_start(1, l, 1, 0);
+    wait_link_up(50_000, "end b started");
+    set_traffic(1, 64, 30, 80);
+    cycles(5_000);
+    drain(100_000);
+  endtask
+
+  task automatic test_traffic(input int unsigned run_cycles, input int unsigned max_bytes);
+    wait_link_up(50_000, "reset");
+    set_traffic(1, max_bytes, 20, 60);
+
+    // VC0 has the highest priority by default, so it is kept light to leave room for the
+    // others; the drain at the end runs every VC at full rate.
+    source_gap[0][0] = 90;
+    source_gap[1][0] = 90;
+    bc_enable[0] = 1;
+    bc_enable[1] = 1;
+    bc_gap[0] = 99;
+    bc_gap[1] = 99;
+    bc_ready[0] = 70;
+    bc_ready[1] = 70;
+    cycles(run_cycles);
+    drain(200_000);
+  endtask
+
+  // Single bit flips during traffic, one at a time on a random lane and bit, alternating
+  // between the directions and far enough apart for each to have its own retry episode.
+  // Retry must deliver everything.
+  task automatic test_flips(input int unsigned count, input int unsigned spacing);
+    sdl_tb_rand rng = new(seed, 32'hF119);
+    int unsigned flips[ENDS];
+    int unsigned episodes[ENDS];
+    int unsigned lane;
+    wait_link_up(50_000, "reset");
+    set_traffic(1, 200, 20, 70);
+    source_gap[0][0] = 80;
+    source_gap[1][0] = 80;
+    bc_enable[0] = 1;
+    bc_enable[1] = 1;
+    bc_gap[0] = 98;
+    bc_gap[1] = 98;
+    for (int k = 0; k < count; k++) begin
+      cycles(spacing);
+      lane = rng.below(NL);
+      cable_flip_requests[k%2][lane]++;
+    end
+    cycles(spacing);
+    drain(200_000);
+    for (int d = 0; d < ENDS; d++) begin
+      flips[d] = 0;
+      for (int l = 0; l < NL; l++) flips[d] += cable_flips[d][l];
+    end
+    episodes[0] = u_link_a.polarity_flips;
+    episodes[1] = u_link_b.polarity_flips;
+    for (int d = 0; d < ENDS; d++) begin
+      tb_note($sformatf(
+              "%s: %0d bit flips, %0d retry episodes",
+              d == 0 ? "a_to_b" : "b_to_a",
+              flips[d],
+              episodes[d]
+              ));
+      if (flips[d] != count / 2)
+        tb_error($sformatf("%0d flips placed, expected %0d", flips[d], count / 2));
+      if (episodes[d] != flips[d]) begin
+        tb_error($sformatf(
+                 "%s: %0d single bit errors gave %0d retry episodes",
+                 d == 0 ? "a_to_b" : "b_to_a",
+                 flips[d],
+                 episodes[d]
+                 ));
+      end
+    end
+  endtask
+
+  // The A to B cable is pulled in mid-traffic with the recovered clock stopping, and
+  // plugged back in. The link comes back without a peer reset, so nothing may be lost.
+  task automatic test_reconnect();
+    int unsigned delivered_before[ENDS];
+    wait_link_up(50_000, "reset");
+    set_traffic(1, 200, 20, 60);
+    source_gap[0][0] = 80;
+    source_gap[1][0] = 80;
+    bc_enable[0] = 1;
+    bc_enable[1] = 1;
+    bc_gap[0] = 98;
+    bc_gap[1] = 98;
+    cycles(8_000);
+    for (int l = 0; l < NL; l++) begin
+      cable_stop_clock[0][l] = 1;
+      cable_connected[0][l]  = 0;
+    end
+    cycles(3_000);
+    for (int l = 0; l < NL; l++) cable_connected[0][l] = 1;
+    delivered_before[0] = u_score_ab.delivered();
+    delivered_before[1] = u_score_ba.delivered();
+    wait_link_up(100_000, "reconnect");
+    cycles(10_000);
+    drain(200_000);
+    if (u_score_ab.delivered() < delivered_before[0] + 10 ||
+        u_score_ba.delivered() < delivered_before[1] + 10) begin
+      tb_error("traffic did not resume after the reconnect");
+    end
+  endtask
+
+  // One packet at a time on every VC of both ends, each length and kind of end, and each
+  // must arrive before the next is sent.
+  task automatic send_one_packet(input int unsigned length, input int unsigned kind,
+                                 input bit all_ports);
+    int unsigned waited = 0;
+    for (int e = 0; e < ENDS; e++) begin
+      for (int v = 0; v < NV; v++) begin
+        if (!all_ports && (e != 0 || v != 0)) continue;
+        source_min_bytes[e][v] = length;
+        source_max_bytes[e][v] = length;
+        source_gap[e][v] = 0;
+        source_tuser[e][v] = kind == 1 ? 100 : 0;
+        source_empty_last[e][v] = kind == 2 ? 100 : 0;
+        source_enable[e][v] = 1;
+      end
+    end
+    do @(posedge clk_a); while (!source_busy[0][0]);
+    for (int e = 0; e < ENDS; e++) for (int v = 0; v < NV; v++) source_enable[e][v] = 0;
+    while (sources_busy() || u_score_ab.outstanding() != 0 || u_score_ba.outstanding() != 0) begin
+      @(posedge clk_a);
+      if (++waited == 5_000) begin
+        tb_error($sformatf(
+                 "%0d-byte packet (end kind %0d%s) not delivered in 5000 cycles",
+                 length,
+                 kind,
+                 all_ports ? ", every port" : ", a vc0 only"
+                 ));
+        return;
+      end
+    end
+  endtask
+
+  task automatic test_packet_ends();
+    int unsigned lengths[] = '{1, 2, 3, 4, 5, 7, 8, 9, 12, 63, 64, 65, 255, 256, 257, 600};
+    wait_link_up(50_000, "reset");
+    for (int e = 0; e < ENDS; e++) for (int v = 0; v < NV; v++) sink_ready[e][v] = 70;
+    for (int all_ports = 0; all_ports < 2; all_ports++) begin
+      foreach (lengths[i]) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          if (kind == 2 && lengths[i] % (4 * DP) != 0) continue;
+          send_one_packet(lengths[i], kind, all_ports[0]);
+          cycles(50);
+        end
+      end
+    end
+    drain(20_000);
+  endtask
+
+  task automatic test_broadcast();
+    wait_link_up(50_000, "reset");
+    set_traffic(1, 128, 50, 70);
+    bc_enable[0] = 1;
+    bc_enable[1] = 1;
+    bc_gap[0] = 10;
+    bc_gap[1] = 10;
+    bc_ready[0] = 3;
+    bc_ready[1] = 3;
+    cycles(20_000);
+    bc_ready[0] = 100;
+    bc_ready[1] = 100;
+    drain(200_000);
+    if (u_score_ab.bc_stream.delivered_count < 20 ||
+        u_score_ba.bc_stream.delivered_count < 20) begin
+      tb_error("fewer than 20 broadcasts delivered in a direction");
+    end
+  endtask
+
+  task automatic test_core_reset(input int unsigned which);
+    int unsigned delivered_before[ENDS];
+    wait_link_up(50_000, "reset");
+    set_traffic(1, 200, 20, 60);
+    bc_enable[0] = 1;
+    bc_enable[1] = 1;
+    bc_gap[0] = 90;
+    bc_gap[1] = 90;
+    bc_ready[0] = 60;
+    bc_ready[1] = 60;
+    cycles(8_000);
+    reset_core(which, 40);
+    delivered_before[0] = u_score_ab.delivered();
+    delivered_before[1] = u_score_ba.delivered();
+    wait_link_up(100_000, "core reset");
+    cycles(10_000);
+    drain(200_000);
+    if (u_score_ab.delivered() < delivered_before[0] + 10 ||
+        u_score_ba.delivered() < delivered_before[1] + 10) begin
+      tb_error("traffic did not resume after the core reset");
+    end
+  endtask
+
+  task automatic test_rx_reset();
+    int unsigned delivered_before[ENDS];
+    wait_link_up(50_000, "reset");
+    set_traffic(1, 200, 20, 60);
+    bc_enable[0] = 1;
+    bc_enable[1] = 1;
+    bc_gap[0] = 90;
+    bc_gap[1] = 90;
+    bc_ready[0] = 60;
+    bc_ready[1] = 60;
+    cycles(8_000);
+    #(CLOCK_PERIOD_PS * 0.45);
+    rx_rst_n_b[0] = 1'b0;
+    cycles(30);
+    @(posedge rx_clk_b[0]);
+    rx_rst_n_b[0] <= 1'b1;
+    delivered_before[0] = u_score_ab.delivered();
+    delivered_before[1] = u_score_ba.delivered();
+    cycles(10_000);
+    drain(200_000);
+    if (u_score_ab.delivered() < delivered_before[0] + 10 ||
+        u_score_ba.delivered() < delivered_before[1] + 10) begin
+      tb_error("traffic did not resume after the receive reset");
+    end
+  endtask
+
+  // Sources hold beats and an APB read is placed so that its setup phase is sampled at
+  // the first clock edge after the reset input rises.
+  task automatic release_with_access(input int unsigned which);
+    logic [31:0] value;
+    if (which == 0) begin
+      @(posedge clk_a);
+      rst_n_a <= 1'b1;
+      u_apb_a.read(REG_CONFIG, value);
+      check_config("end a", value);
+    end else begin
+      @(posedge clk_b);
+      rst_n_b <= 1'b1;
+      u_apb_b.read(REG_CONFIG, value);
+      check_config("end b", value);
+    end
+  endtask
+
+  task automatic test_reset_access();
+    set_traffic(1, 64, 0, 80);
+    bc_enable[0] = 1;
+    bc_enable[1] = 1;
+    bc_gap[0] = 0;
+    bc_gap[1] = 0;
+    bc_ready[0] = 80;
+    bc_ready[1] = 80;
+    clocks_running = 1;
+    cycles(30);
+    rx_rst_n_a <= '1;
+    rx_rst_n_b <= '1;
+    fork
+      release_with_access(0);
+      release_with_access(1);
+    join
+    wait_link_up(50_000, "reset");
+    cycles(3_000);
+    #(CLOCK_PERIOD_PS * 0.3);
+    rst_n_a = 1'b0;
+    u_link_a.expect_restart();
+    u_link_b.expect_restart();
+    fork
+      watch_far_end(0);
+    join_none
+    cycles(25);
+    release_with_access(0);
+    wait_link_up(100_000, "core reset");
+    cycles(3_000);
+    drain(200_000);
+  endtask
+
+  task automatic run_test();
+    case (test_name)
+      "bringup": begin
+        power_up(20);
+        test_bringup(1);
+      end
+      "bringup_invert": begin
+        cable_invert[0][0] = 1;
+        power_up(20);
+        test_bringup(1);
+      end
+      "autostart": begin
+        power_up(20);
+        test_autostart();
+      end
+      "traffic": begin
+        power_up(20);
+        test_traffic(40_000, 300);
+      end
+      "traffic_100m": begin
+        set_cables(CABLE_100M_CYCLES);
+        power_up(20);
+        test_traffic(40_000, 600);
+      end
+      "reconnect": begin
+        power_up(20);
+        test_reconnect();
+      end
+      "packet_ends": begin
+        power_up(20);
+        test_packet_ends();
+      end
+      "flips": begin
+        power_up(20);
+        test_flips(24, 2_500);
+      end
+      "broadcast": begin
+        power_up(20);
+        test_broadcast();
+      end
+      "ppm_plus": begin
+        ppm[1] = 100.0;
+        power_up(20);
+        test_traffic(60_000, 300);
+      end
+      "ppm_minus": begin
+        ppm[1] = -100.0;
+        power_up(20);
+        test_traffic(60_000, 300);
+      end
+      "ppm_wide": begin
+        ppm[0] = -100.0;
+        ppm[1] = 100.0;
+        power_up(20);
+        test_traffic(60_000, 300);
+      end
+      "core_reset_a": begin
+        power_up(20);
+        test_core_reset(0);
+      end
+      "core_reset_b": begin
+        power_up(20);
+        test_core_reset(1);
+      end
+      "rx_reset": begin
+        power_up(20);
+        test_rx_reset();
+      end
+      "reset_access": test_reset_access();
+      default: begin
+        tb_error($sformatf("unknown test %s", test_name));
+      end
+    endcase
+  endtask
+
+  // REPORT
+  task automatic finish_test();
+    u_score_ab.finish();
+    u_score_ba.finish();
+    $display("wire a: %s", u_link_a.summary());
+    $display("wire b: %s", u_link_b.summary());
+    for (int v = 0; v < NV; v++) begin
+      $display("vc%0d payload words against far credit: a %0d of %0d, b %0d of %0d", v,
+               u_link_a.sent_words[v], u_link_b.credit_words[v], u_link_b.sent_words[v],
+               u_link_a.credit_words[v]);
+    end
+    $display("reset port checks %0d, cycles %0d", reset_checks, cycle_count);
+    if (error_count == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, error_count);
+    $finish;
+  endtask
+
+  initial begin
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
+    set_cables(40);
+    set_traffic(0, 64, 20, 80);
+    for (int e = 0; e < ENDS; e++) begin
+      bc_enable[e] = 0;
+      bc_gap[e] = 50;
+      bc_ready[e] = 80;
+    end
+    $display("test %s seed %0d lanes %0d vcs %0d", test_name, seed, NL, NV);
+    run_test();
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,441 @@
+  // CASES
+
+  task automatic endless_traffic();
+    for (int v = 0; v < int'(NV); v++) begin
+      knobs_a.words[v] = 16'hFFFF;
+      knobs_b.words[v] = 16'hFFFF;
+    end
+    knobs_a.bc_count = 16'hFFFF;
+    knobs_b.bc_count = 16'hFFFF;
+  endtask
+
+  function automatic fault_t fault_burst(input frame_kind_e kind, input int unsigned position,
+                                         input fault_action_e action, input int unsigned length);
+    fault_t f;
+    f = fault_at(kind, position, action, cycle);
+    f.length = 8'(length);
+    return f;
+  endfunction
+
+  function automatic fault_t fault_after_resend(input frame_kind_e kind, input int unsigned position,
+                                                input fault_action_e action);
+    fault_t f;
+    f = fault_at(kind, position, action, cycle);
+    f.after_resend = 1'b1;
+    return f;
+  endfunction
+
+  task automatic case_clean();
+    knobs_a.bc_count = 16'd60;
+    knobs_b.bc_count = 16'd60;
+    knobs_a.bc_pct = 8'd10;
+    knobs_b.bc_pct = 8'd10;
+    knobs_a.undelayed = 1'b1;
+    knobs_b.undelayed = 1'b1;
+    start();
+    finish();
+    if (total(delivered_ab) == 0 || total(delivered_ba) == 0) tb_error("no traffic delivered");
+  endtask
+
+  // Every word position of a full data frame, one fault each, alternating flips and error words.
+  task automatic case_positions_data();
+    endless_traffic();
+    knobs_a.len_random = 1'b0;
+    knobs_b.len_random = 1'b0;
+    knobs_a.source_pct = 8'd100;
+    knobs_b.source_pct = 8'd100;
+    knobs_a.bc_pct = 8'd2;
+    knobs_b.bc_pct = 8'd2;
+    start();
+    wait_cycles(300);
+    for (int p = 0; p <= MAX_FRAME_WORDS + 1; p++) begin
+      inject((p % 4) < 2, fault_at(FK_DATA, (p > MAX_FRAME_WORDS) ? POS_END : p,
+                                   (p % 2 == 0) ? FA_FLIP : FA_ERR, cycle), '0, 1,
+             $sformatf("data frame word %0d", p));
+    end
+    stop_sources();
+    finish();
+  endtask
+
+  task automatic case_positions_bc();
+    int unsigned positions[4] = '{0, 1, 2, POS_END};
+    endless_traffic();
+    knobs_a.bc_pct = 8'd30;
+    knobs_b.bc_pct = 8'd30;
+    knobs_a.bc_sink_pct = 8'd80;
+    knobs_b.bc_sink_pct = 8'd80;
+    start();
+    wait_cycles(300);
+    for (int i = 0; i < 16; i++) begin
+      inject(i < 8, fault_at(FK_BC, positions[i%4], (i % 8 < 4) ? FA_FLIP : FA_ERR, cycle), '0, 1,
+             $sformatf("broadcast frame word %0d", positions[i%4]));
+    end
+    stop_sources();
+    finish();
+  endtask
+
+  task automatic case_positions_fct();
+    endless_traffic();
+    start();
+    wait_cycles(300);
+    for (int i = 0; i < 8; i++) begin
+      inject(i < 4, fault_at(FK_FCT, (i % 2 == 0) ? 0 : POS_END, (i % 4 < 2) ? FA_FLIP : FA_ERR, cycle),
+             '0, 1, $sformatf("FCT frame %s", (i % 2 == 0) ? "SFCT" : "END"));
+    end
+    stop_sources();
+    finish();
+  endtask
+
+  task automatic case_positions_idle();
+    endless_traffic();
+    knobs_a.source_pct = 8'd3;
+    knobs_b.source_pct = 8'd3;
+    knobs_a.bc_pct = 8'd1;
+    knobs_b.bc_pct = 8'd1;
+    start();
+    wait_cycles(300);
+    for (int i = 0; i < 8; i++) begin
+      inject(i < 4, fault_at(FK_IDLE, (i % 2 == 0) ? 0 : POS_END, (i % 4 < 2) ? FA_FLIP : FA_ERR, cycle),
+             '0, 1, $sformatf("idle frame %s", (i % 2 == 0) ? "SIF" : "END"));
+    end
+    stop_sources();
+    finish();
+  endtask
+
+  // ACK, NACK and FULL corrupted. The long channel fills the retry buffer, so FULL is sent.
+  task automatic case_control_words();
+    endless_traffic();
+    knobs_a.len_cap = 7'd16;
+    knobs_b.len_cap = 7'd16;
+    knobs_a.source_pct = 8'd100;
+    knobs_b.source_pct = 8'd100;
+    chan_knobs_ab.delay = LARGE ? 16'd300 : 16'd100;
+    chan_knobs_ba.delay = LARGE ? 16'd300 : 16'd100;
+    start();
+    wait_cycles(600);
+    inject(1, fault_at(FK_ACK, 0, FA_FLIP, cycle), '0, 1, "ACK with a flipped bit");
+    inject(0, fault_at(FK_ACK, 0, FA_ERR, cycle), '0, 1, "ACK as an error word");
+    inject(1, fault_at(FK_FULL, 0, FA_FLIP, cycle), '0, 1, "FULL with a flipped bit");
+    inject(0, fault_at(FK_FULL, 0, FA_ERR, cycle), '0, 1, "FULL as an error word");
+    inject2(fault_at(FK_DATA, 6, FA_ERR, cycle), '0, fault_at(FK_NACK, 0, FA_FLIP, cycle), '0, 1, 1, 0,
+            "NACK with a flipped bit");
+    inject2(fault_at(FK_NACK, 0, FA_ERR, cycle), '0, fault_at(FK_DATA, 9, FA_FLIP, cycle), '0, 1, 1, 0,
+            "NACK as an error word");
+    stop_sources();
+    finish();
+  endtask
+
+  // The NACK is lost, and the receiver repeats it on the next old-polarity frame.
+  task automatic case_lost_nack();
+    logic [31:0] nacks_before;
+    fault_t drop;
+    endless_traffic();
+    chan_knobs_ab.delay = 16'd12;
+    chan_knobs_ba.delay = 16'd12;
+    start();
+    wait_cycles(400);
+    for (int round = 0; round < 4; round++) begin
+      drop = fault_at(FK_NACK, 0, FA_DROP, cycle);
+      drop.hits = 8'(1 + round % 2);
+      nacks_before = (round < 2) ? nack_words_ba : nack_words_ab;
+      if (round < 2) inject2(fault_at(FK_DATA, 5 + round, FA_ERR, cycle), '0, drop, '0, 1, 0, 0,
+                             $sformatf("%0d NACK lost", drop.hits));
+      else inject2(drop, '0, fault_at(FK_DATA, 5 + round, FA_ERR, cycle), '0, 0, 1, 0,
+                   $sformatf("%0d NACK lost", drop.hits));
+      if (((round < 2) ? nack_words_ba : nack_words_ab) - nacks_before < 32'(drop.hits) + 1)
+        tb_error("NACK not repeated after it was lost");
+    end
+    stop_sources();
+    finish();
+  endtask
+
+  // An error during the resend opens a second episode from the new acknowledgment point.
+  task automatic case_second_error();
+    endless_traffic();
+    knobs_a.source_pct = 8'd100;
+    knobs_b.source_pct = 8'd100;
+    knobs_a.bc_pct = 8'd10;
+    knobs_b.bc_pct = 8'd10;
+    chan_knobs_ab.delay = 16'd24;
+    chan_knobs_ba.delay = 16'd24;
+    start();
+    wait_cycles(600);
+    inject(1, fault_at(FK_DATA, 5, FA_ERR, cycle), fault_after_resend(FK_DATA, 2, FA_FLIP), 2,
+           "data error, then a flip in a resent data frame");
+    inject(1, fault_at(FK_DATA, 9, FA_FLIP, cycle), fault_after_resend(FK_START, 0, FA_ERR), 2,
+           "data flip, then an error word on a resent start word");
+    inject(0, fault_at(FK_DATA, 17, FA_ERR, cycle), fault_after_resend(FK_DATA, POS_END, FA_FLIP), 2,
+           "data error, then a flip in a resent END");
+    inject(0, fault_at(FK_FCT, 0, FA_FLIP, cycle), fault_after_resend(FK_ANY, 0, FA_ERR), 2,
+           "FCT flip, then an error word in the resend");
+    stop_sources();
+    finish();
+  endtask
+
+  task automatic case_burst();
+    endless_traffic();
+    knobs_a.len_random = 1'b0;
+    knobs_b.len_random = 1'b0;
+    knobs_a.source_pct = 8'd100;
+    knobs_b.source_pct = 8'd100;
+    start();
+    wait_cycles(400);
+    inject(1, fault_burst(FK_DATA, 20, FA_ERR, 8), '0, 1, "8 error words");
+    inject(1, fault_burst(FK_DATA, 60, FA_FLIP, 10), '0, 1, "10 flipped words across two frames");
+    inject(0, fault_burst(FK_DATA, 30, FA_DROP, 4), '0, 1, "4 words lost");
+    inject(0, fault_burst(FK_ANY, 0, FA_ERR, 40), '0, 1, "40 error words");
+    stop_sources();
+    finish();
+  endtask
+
+  // Broadcasts back to back with errors in them, and in the B resend burst.
+  task automatic case_bc_burst();
+    int unsigned positions[4] = '{0, 1, 2, POS_END};
+    endless_traffic();
+    knobs_a.bc_pct = 8'd100;
+    knobs_b.bc_pct = 8'd100;
+    knobs_a.bc_sink_pct = 8'd100;
+    knobs_b.bc_sink_pct = 8'd100;
+    chan_knobs_ab.delay = 16'd16;
+    chan_knobs_ba.delay = 16'd16;
+    start();
+    wait_cycles(400);
+    for (int i = 0; i < 8; i++) begin
+      inject(i % 2 == 0, fault_at(FK_BC, positions[i%4], FA_FLIP, cycle), '0, 1,
+             $sformatf("back-to-back broadcast word %0d", positions[i%4]));
+    end
+    for (int i = 0; i < 4; i++) begin
+      inject(i % 2 == 0, fault_at(FK_DATA, 4 + i, FA_ERR, cycle),
+             fault_after_resend(FK_BC, positions[i], FA_FLIP), 2,
+             $sformatf("broadcast word %0d in the B resend burst", positions[i]));
+    end
+    stop_sources();
+    finish();
+  endtask
+
+  // The broadcast sink at B stops: nothing is lost and no broadcast goes beyond the window.
+  task automatic case_bc_stall();
+    endless_traffic();
+    knobs_a.bc_pct = 8'd60;
+    knobs_b.bc_pct = 8'd60;
+    knobs_b.bc_sink_stall = 1'b1;
+    start();
+    wait_cycles(4000);
+    if (bc_held_max_b != B_WINDOW)
+      tb_error($sformatf("stalled sink holds %0d broadcasts, expected the full window of %0d",
+                         bc_held_max_b, B_WINDOW));
+    if (bc_taken_ab > B_WINDOW) tb_error("end A took broadcasts beyond the window of the stalled sink");
+    knobs_b.bc_sink_stall = 1'b0;
+    wait_cycles(2000);
+    stop_sources();
+    finish();
+  endtask
+
+  // Model case RM-1: the last ACK is lost on an idle link, and FULL gets the frames released.
+  task automatic case_trailing_ack();
+    logic [31:0] full_before;
+    fault_t drop;
+    int unsigned waited;
+    for (int v = 0; v < int'(NV); v++) begin
+      knobs_a.words[v] = 16'd300;
+      knobs_b.words[v] = 16'd0;
+    end
+    knobs_a.bc_count = '0;
+    knobs_b.bc_count = '0;
+    chan_knobs_ab.delay = 16'd20;
+    chan_knobs_ba.delay = 16'd20;
+    start();
+    waited = 0;
+    while ((total(written_a) < 300 * NV || total(committed_a) != total(written_a)) && waited < WATCHDOG_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    full_before = full_words_ab;
+    drop = fault_at(FK_ACK, 0, FA_DROP, cycle);
+    drop.hits = 8'd0;
+    drop.to_cycle = cycle + 200;
+    inject(0, drop, '0, 0, "trailing ACKs lost");
+    if (fired_ba[0] == 0) tb_error("no ACK was dropped");
+    finish();
+    if (full_words_ab == full_before) tb_error("no FULL sent after the trailing ACK was lost");
+  endtask
+
+  // Model case RM-2: one VC, bursts of words that are not multiples of 64, and no frame stalls.
+  task automatic case_grant_length();
+    knobs_a.words[0] = 16'd3000;
+    knobs_b.words[0] = 16'd3000;
+    for (int v = 1; v < int'(NV); v++) begin
+      knobs_a.words[v] = '0;
+      knobs_b.words[v] = '0;
+    end
+    knobs_a.chunk = 8'd100;
+    knobs_b.chunk = 8'd100;
+    knobs_a.len_random = 1'b0;
+    knobs_b.len_random = 1'b0;
+    knobs_a.source_pct = 8'd100;
+    knobs_b.source_pct = 8'd100;
+    knobs_a.grant_pct = 8'd100;
+    knobs_b.grant_pct = 8'd100;
+    start();
+    finish();
+  endtask
+
+  // Model case RM-3: maximum frames back to back at full rate, some with 1-word frames between.
+  task automatic case_max_frames();
+    for (int v = 0; v < int'(NV); v++) begin
+      knobs_a.words[v] = LARGE ? 16'd1500 : 16'd4000;
+      knobs_b.words[v] = LARGE ? 16'd1500 : 16'd4000;
+    end
+    knobs_a.bc_count = '0;
+    knobs_b.bc_count = '0;
+    knobs_a.source_pct = 8'd100;
+    knobs_b.source_pct = 8'd100;
+    knobs_a.grant_pct = 8'd100;
+    knobs_b.grant_pct = 8'd100;
+    knobs_a.fct_pct = 8'd100;
+    knobs_b.fct_pct = 8'd100;
+    knobs_a.len_pattern = {7'd64, 7'd64, 7'd64, 7'd1, 7'd64, 7'd1, 7'd64, 7'd64};
+    knobs_b.len_pattern = knobs_a.len_pattern;
+    knobs_a.pattern_len = 4'd8;
+    knobs_b.pattern_len = 4'd8;
+    chan_knobs_ab.ready_pct = 8'd100;
+    chan_knobs_ba.ready_pct = 8'd100;
+    chan_knobs_ab.throttle_pct = '0;
+    chan_knobs_ba.throttle_pct = '0;
+    chan_knobs_ab.idle_pct = '0;
+    chan_knobs_ba.idle_pct = '0;
+    chan_knobs_ab.delay = 16'd4;
+    chan_knobs_ba.delay = 16'd4;
+    start();
+    finish();
+  endtask
+
+  // Model case RM-4: a mask change in a first transmission, with the abort ALIGN corrupted or
+  // lost together with the next start word. One episode, nothing spliced or delivered twice.
+  task automatic case_abort_lost();
+    endless_traffic();
+    knobs_a.len_random = 1'b0;
+    knobs_b.len_random = 1'b0;
+    knobs_a.source_pct = 8'd100;
+    knobs_b.source_pct = 8'd100;
+    chan_knobs_ab.delay = 16'd10;
+    chan_knobs_ba.delay = 16'd10;
+    start();
+    wait_cycles(400);
+    inject2(fault_at(FK_ALIGN, 0, FA_ERR, cycle), '0, '0, '0, 1, 0, 1, "abort ALIGN as an error word");
+    inject2(fault_at(FK_ALIGN, 0, FA_DROP, cycle), fault_at(FK_START, 0, FA_DROP, cycle), '0, '0, 1, 0, 1,
+            "abort ALIGN and the next start word lost");
+    inject2('0, '0, fault_at(FK_ALIGN, 0, FA_DROP, cycle), fault_at(FK_START, 0, FA_DROP, cycle), 0, 1, 2,
+            "abort ALIGN and the next start word lost, B to A");
+    stop_sources();
+    finish();
+  endtask
+
+  // Mask changes in the middle of frames: abort and rewind with the same polarity, no episode.
+  task automatic case_mask_change();
+    endless_traffic();
+    knobs_a.bc_pct = 8'd20;
+    knobs_b.bc_pct = 8'd20;
+    chan_knobs_ab.delay = 16'd10;
+    chan_knobs_ba.delay = 16'd10;
+    start();
+    wait_cycles(400);
+    for (int i = 0; i < 8; i++) begin
+      mask_change_mid_frame(i % 2 == 0);
+      wait_cycles(300 + 50 * i);
+    end
+    for (int i = 0; i < 4; i++) begin
+      if (i % 2 == 0) mask_change_a <= 1'b1;
+      else mask_change_b <= 1'b1;
+      @(posedge clk);
+      mask_change_a <= 1'b0;
+      mask_change_b <= 1'b0;
+      wait_cycles(37 * i + 5);
+    end
+    stop_sources();
+    finish();
+    if (align_words_ab == 0 || align_words_ba == 0) tb_error("no abort ALIGN seen");
+  endtask
+
+  // Link down and up again with a DLL reset at both ends, in the middle of traffic.
+  task automatic case_dll_reset();
+    logic [31:0] before_ab;
+    logic [31:0] before_ba;
+    endless_traffic();
+    knobs_a.bc_pct = 8'd20;
+    knobs_b.bc_pct = 8'd20;
+    chan_knobs_ab.delay = 16'd16;
+    chan_knobs_ba.delay = 16'd16;
+    start();
+    for (int i = 0; i < 3; i++) begin
+      wait_cycles(1500 + 700 * i);
+      link_event(1'b0);
+      wait_cycles(150);
+      before_ab = total(delivered_ab);
+      before_ba = total(delivered_ba);
+      link_event(1'b1);
+      wait_cycles(1000);
+      if (total(delivered_ab) <= before_ab || total(delivered_ba) <= before_ba)
+        tb_error("no traffic delivered after the DLL reset");
+    end
+    stop_sources();
+    finish();
+  endtask
+
+  // Isolated errors on a link with no backpressure, timed against the retry budgets.
+  task automatic case_retry_timing();
+    endless_traffic();
+    knobs_a.source_pct = 8'd100;
+    knobs_b.source_pct = 8'd5;
+    knobs_a.bc_count = '0;
+    knobs_b.bc_count = '0;
+    chan_knobs_ab.ready_pct = 8'd100;
+    chan_knobs_ba.ready_pct = 8'd100;
+    chan_knobs_ab.throttle_pct = '0;
+    chan_knobs_ba.throttle_pct = '0;
+    chan_knobs_ab.idle_pct = '0;
+    chan_knobs_ba.idle_pct = '0;
+    chan_knobs_ab.delay = 16'd8;
+    chan_knobs_ba.delay = 16'd8;
+    start();
+    wait_cycles(400);
+    for (int i = 0; i < 10; i++) begin
+      inject(1, fault_at(FK_DATA, 3 + 5 * i, (i % 2 == 0) ? FA_ERR : FA_FLIP, cycle), '0, 1,
+             $sformatf("timed error %0d", i));
+    end
+    for (int i = 0; i < 4; i++) begin
+      inject(0, fault_at(FK_ANY, 0, FA_ERR, cycle), '0, 1, $sformatf("timed error B to A %0d", i));
+    end
+    stop_sources();
+    finish();
+    if (nack_time.count == 0 || resend_time.count == 0) tb_error("no retry timing measured");
+    if (nack_time.max > NACK_BUDGET)
+      tb_error($sformatf("error word to NACK took up to %0d cycles, budget %0d", nack_time.max, NACK_BUDGET));
+    if (resend_time.max > RESEND_BUDGET)
+      tb_error($sformatf("NACK to resend took up to %0d cycles, budget %0d", resend_time.max, RESEND_BUDGET));
+  endtask
+
+  task automatic run_case(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "clean": case_clean();
+      "positions_data": case_positions_data();
+      "positions_bc": case_positions_bc();
+      "positions_fct": case_positions_fct();
+      "positions_idle": case_positions_idle();
+      "control_words": case_control_words();
+      "lost_nack": case_lost_nack();
+      "second_error": case_second_error();
+      "burst": case_burst();
+      "bc_burst": case_bc_burst();
+      "bc_stall": case_bc_stall();
+      "trailing_ack": case_trailing_ack();
+      "grant_length": case_grant_length();
+      "max_frames": case_max_frames();
+      "abort_lost": case_abort_lost();
+      "mask_change": case_mask_change();
+      "dll_reset": case_dll_reset();
+      "retry_timing": case_retry_timing();
+      default: found = 1'b0;
+    endcase
+  endtask
