@@ -17,7 +17,7 @@ TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-initial unique --x-assign unique -O2 -j $(JOBS) \
             -CFLAGS -O1 -CFLAGS -fno-var-tracking-assignments
 
-.PHONY: all lint lint-table elab test test-top test-lane model clean
+.PHONY: all lint lint-table elab test tbs test-top test-large test-lane model clean
 
 all: lint elab test
 
@@ -35,18 +35,28 @@ lint-table:
 	  || (echo "rtl/sdl_ctrl_table.svh does not match its generator"; exit 1)
 
 # ELABORATION
+# The RAM wrappers instantiate the platform's memory macros under SYNTHESIS, so their
+# Liberty views are read first as black boxes.
+FLOW_HOME ?= /opt/orfs/flow
+MACRO_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram*.lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile*.lib)
+
 elab:
+	@test -n "$(MACRO_LIBS)" || (echo "no memory macro Liberty files under $(FLOW_HOME)"; exit 1)
 	@mkdir -p $(BUILD)/elab
 	@for b in $(BUILDS); do \
 	  echo "yosys: sdl_codec_$$b"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "read_slang -F $(RTL_F) --top sdl_codec_$$b; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "$(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) \
+	    read_slang -F $(RTL_F) --top sdl_codec_$$b; \
 	    hierarchy -check -top sdl_codec_$$b; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert" || exit 1; \
 	done
 
 # TESTS
-test: test-lane test-top
+test: test-lane test-top test-large
+
+# the three testbench binaries, which can be built in parallel with make -j3 tbs
+tbs: $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_large/Vsdl_tb_top
 
 $(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb.f)
 	@mkdir -p $(BUILD)/tb_small
@@ -56,6 +66,15 @@ $(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv 
 
 test-top: $(BUILD)/tb_small/Vsdl_tb_top
 	bash dv/run_tests.sh $(BUILD)/tb_small/Vsdl_tb_top dv/tests/cases/small.list $(BUILD)/tb_small dv/tests/cases/known_fail.list
+
+$(BUILD)/tb_large/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb.f)
+	@mkdir -p $(BUILD)/tb_large
+	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_large -F $(RTL_F) -F $(TB_F) \
+	  -GBUILD_SMALL=0 --top-module sdl_tb_top -o Vsdl_tb_top > $(BUILD)/tb_large/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/tb_large/build.log; exit 1)
+
+test-large: $(BUILD)/tb_large/Vsdl_tb_top
+	bash dv/run_tests.sh $(BUILD)/tb_large/Vsdl_tb_top dv/tests/cases/large.list $(BUILD)/tb_large dv/tests/cases/known_fail_large.list
 
 $(BUILD)/tb_lane/Vtb_sdl_lane: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/*)
 	@mkdir -p $(BUILD)/tb_lane

@@ -25,4 +25,12 @@ module sdl_ram_2clk #(
 
   assign rdata = mem[raddr];
 
+`ifdef SYNTHESIS
+  // No platform macro has two clocks and an unregistered read, so this storage stays
+  // flip-flops and must stay small.
+  if (DEPTH * WIDTH > 4096) begin : g_size_check
+    $error("sdl_ram_2clk: %0d bits is too large for flip-flops", DEPTH * WIDTH);
+  end
+`endif
+
 endmodule

@@ -1,0 +1,41 @@
+# BUILD
+SDL_BUILD ?= large
+SDL_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = sdl_codec_$(SDL_BUILD)
+export DESIGN_NICKNAME = sdl_codec_$(SDL_BUILD)
+
+# SOURCES
+export VERILOG_FILES = $(addprefix $(SDL_ROOT)/rtl/,$(filter %.sv,$(shell cat $(SDL_ROOT)/rtl/sdl.f)))
+export VERILOG_INCLUDE_DIRS = $(SDL_ROOT)/rtl
+export SDC_FILE = $(SDL_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+# Without abc in the generic pass, adders keep the flow's own fast structures.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# MEMORY MACROS
+# Every one-port and register file macro of the platform is offered. The RAM wrappers pick
+# from them, and a macro that is not instantiated costs nothing.
+SDL_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
+             fakeram7_256x32 fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 \
+             fakeram7_2048x39 fakeram_32x46 fakeram_64x20 fakeram_64x22 \
+             fakeram_256x64 fakeram_256x128 fakeram_512x8 \
+             fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(SDL_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SDL_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,38 @@
+SYN_DIR   = $(abspath $(BUILD))/syn
+SYN_CORES ?= 2
+SYN_BUILDS := large small
+OPENROAD  ?= openroad
+
+.PHONY: synth $(addprefix synth-,$(SYN_BUILDS))
+
+synth: $(addprefix synth-,$(SYN_BUILDS))
+	@echo "build   std cells   std cell area um2   macros   macro area um2   worst setup slack ps"
+	@for b in $(SYN_BUILDS); do \
+	  awk -v b=$$b '/^std_cells /{c=$$2} /^std_cell_area /{a=$$2} /^macros /{m=$$2} \
+	    /^macro_area /{ma=$$2} /^slack /{s=s " " $$2 "=" $$3} \
+	    END{printf "%-7s %9s   %17s   %6s   %14s  %s\n", b, c, a, m, ma, s}' \
+	    $(SYN_DIR)/$$b/summary.txt; \
+	done
+
+# Yosys's abc hangs under a long TMPDIR, and the flow must not see this make's variables.
+$(addprefix synth-,$(SYN_BUILDS)): synth-%:
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
+	@mkdir -p $(SYN_DIR)/$*
+	cd $(SYN_DIR)/$* && MAKEFLAGS= TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BUILD=$* WORK_HOME=$(SYN_DIR)/$* \
+	  NUM_CORES=$(SYN_CORES) synth > $(SYN_DIR)/$*/flow.log 2>&1 \
+	  || (tail -30 $(SYN_DIR)/$*/flow.log; exit 1)
+	cd $(SYN_DIR)/$* && MAKEFLAGS= $(MAKE) -s -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BUILD=$* WORK_HOME=$(SYN_DIR)/$* \
+	  print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(SYN_DIR)/$*/wc_libs.txt
+	SDL_BUILD=$* SDL_RESULTS=$(SYN_DIR)/$*/results/asap7/sdl_codec_$*/base \
+	  SDL_LIBS="$$(cat $(SYN_DIR)/$*/wc_libs.txt)" SDL_OUT=$(SYN_DIR)/$* \
+	  $(OPENROAD) -exit -no_init -no_splash syn/timing.tcl > $(SYN_DIR)/$*/timing.log 2>&1 \
+	  || (tail -30 $(SYN_DIR)/$*/timing.log; exit 1)
+	@for key in std_cells std_cell_area macros macro_area unexpected_crossings "slack clk"; do \
+	  grep -q "^$$key " $(SYN_DIR)/$*/summary.txt \
+	    || (echo "synth-$*: summary has no '$$key' line"; exit 1) || exit 1; \
+	done
+	@test "$$(grep -c '^slack rx_clk_' $(SYN_DIR)/$*/summary.txt)" -ge 1 \
+	  || (echo "synth-$*: no receive clock slack"; exit 1)
+	@cat $(SYN_DIR)/$*/summary.txt
