@@ -17,7 +17,7 @@ TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-initial unique --x-assign unique -O2 -j $(JOBS) \
             -CFLAGS -O1 -CFLAGS -fno-var-tracking-assignments
 
-.PHONY: all lint lint-table elab test tbs test-top test-large test-lane model clean
+.PHONY: all lint lint-table elab test tbs test-top test-large test-lane test-dll model clean
 
 all: lint elab test
 
@@ -53,10 +53,11 @@ elab:
 	done
 
 # TESTS
-test: test-lane test-top test-large
+test: test-lane test-dll test-top test-large
 
-# the three testbench binaries, which can be built in parallel with make -j3 tbs
-tbs: $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_large/Vsdl_tb_top
+# the testbench binaries, which can be built in parallel with make -j5 tbs
+tbs: $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_large/Vsdl_tb_top \
+     $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll
 
 $(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb.f)
 	@mkdir -p $(BUILD)/tb_small
@@ -85,6 +86,18 @@ $(BUILD)/tb_lane/Vtb_sdl_lane: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lan
 test-lane: $(BUILD)/tb_lane/Vtb_sdl_lane
 	$(BUILD)/tb_lane/Vtb_sdl_lane +SEED=1 | tee $(BUILD)/tb_lane/run.log
 	@grep -q "^0 failed\|, 0 failed" $(BUILD)/tb_lane/run.log
+
+DLL_TB_F := dv/unit/dll/dll_tb.f
+
+$(BUILD)/tb_dll_%/Vtb_sdl_dll: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/dll/*)
+	@mkdir -p $(BUILD)/tb_dll_$*
+	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_dll_$* -F $(RTL_F) -F $(DLL_TB_F) \
+	  -GLARGE=$(if $(filter large,$*),1,0) --top-module tb_sdl_dll -o Vtb_sdl_dll \
+	  > $(BUILD)/tb_dll_$*/build.log 2>&1 || (tail -40 $(BUILD)/tb_dll_$*/build.log; exit 1)
+
+test-dll: $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll
+	bash dv/run_tests.sh $(BUILD)/tb_dll_small/Vtb_sdl_dll dv/unit/dll/dll.list $(BUILD)/tb_dll_small dv/unit/dll/known_fail.list
+	bash dv/run_tests.sh $(BUILD)/tb_dll_large/Vtb_sdl_dll dv/unit/dll/dll.list $(BUILD)/tb_dll_large dv/unit/dll/known_fail.list
 
 # RETRY PROTOCOL MODELS (outside CI)
 MODELS := sdl_retry_msg sdl_retry_pipe

@@ -231,3 +231,146 @@ The reference model's self-check builds on its own:
 
    verilator --binary --timing --timescale 1ps/1fs dv/tb/sdl_tb_pkg.sv \
        dv/tb/sdl_tb_selftest.sv --top-module sdl_tb_selftest
+
+Data link layer unit testbench
+------------------------------
+
+The unit testbench in ``dv/unit/dll/`` (top ``tb_sdl_dll``) runs two ends back to back.
+Each end is an ``sdl_rtx`` and ``sdl_rrx`` pair, wired to each other as in ``sdl_codec``.
+Everything around them is a model written from the specification:
+
+- one word channel per direction in place of ``sdl_mlane`` and the lanes, with a fixed
+  delay, random ``tx_ready`` backpressure, gaps and IDLE words on the receive side, and at a
+  mask change the loss of the last beat and an abort ALIGN word in stream order;
+- per end, the head words of each TX VC buffer with commit and rollback, a grant model that
+  keeps to the rules of :doc:`mac` for its neighbours, an FCT source that announces the
+  free space of its own receive side, a broadcast source, and a receive broadcast FIFO that
+  pulses ``bc_exit``.
+
+The parameter ``LARGE`` selects the build (0 for ``SDL_CFG_SMALL``, 1 for
+``SDL_CFG_LARGE``).
+
+Faults
+~~~~~~
+
+A fault is placed in a channel by frame kind and word position (start word, payload word
+n or END of a data, broadcast, FCT or idle frame, or an ACK, NACK, FULL or ALIGN word). It
+can be held back until the resend after the previous fault has started, that is, until
+an ALIGN word and then an END have passed. A fault flips one bit of the word, marks it as
+an error word with ``rx_err``, or drops it. A flip in a control word goes into its
+parameter field, so the receiver sees a CRC error rather than a new word type. A fault can
+also cover several words in a row.
+
+Checks
+~~~~~~
+
+- Each VC's words are delivered exactly once and in order, broadcasts by their number and
+  FCTs by VC and multiplier.
+- After each fault the test waits for the retry to settle and compares the episodes at the
+  receiver (``ev.ev_episode``) with the faults injected, and at the end of each case every
+  receiver episode must match one transmitter episode at the far end.
+- The transmit stream is checked on its way into the channel: framing and nesting, CRC-16
+  and CRC-8 recomputed by the testbench, contiguous ``tx_valid``, a beat held unchanged
+  until taken, and no data frame waiting more than 32 cycles with ``tx_ready`` high.
+- Every taken grant is reported by ``frame_done`` and ``refund`` that add up to its length,
+  ``txb_commit`` equals ``frame_done``, and no take exceeds the words shown or meets a
+  rollback of its VC.
+- No word arrives beyond the credit announced by FCTs, a receive FIFO never holds more than
+  4 broadcasts, and an end never takes more than 4 broadcasts beyond the far end's exits.
+- In a case without errors every broadcast arrives with ``delayed`` clear.
+- At the end of a case both data retry buffers are empty (``retry_free_words`` back to the
+  buffer size).
+
+After a DLL reset, words whose frame END was sent but not delivered, and broadcasts that
+were taken but not delivered, are counted as lost, as the peer reset rules allow. Every
+other loss is an error.
+
+Cases
+~~~~~
+
+The list is ``dv/unit/dll/dll.list``, one case name and seed a line. Each case has a cycle
+watchdog of 400,000 cycles and waits up to 30,000 cycles for each fault to find its word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``clean``
+     - traffic on all VCs both ways, broadcasts and FCTs, backpressure
+     - all delivered, no episode, no broadcast delayed
+   * - ``positions_data``
+     - one fault at each word of a 64-word data frame (SDF, 64 payload words, END), flips
+       and error words alternately, in both directions
+     - one episode per fault, all delivered
+   * - ``positions_bc``, ``positions_fct``, ``positions_idle``
+     - the same for each word of broadcast, FCT and idle frames
+     - as above
+   * - ``control_words``
+     - ACK, NACK and FULL words flipped or made error words, on a long channel that fills
+       the retry buffer so that FULL is sent
+     - one episode at the end that receives the word
+   * - ``lost_nack``
+     - an error, and the NACK that answers it dropped once or twice
+     - one episode, NACK repeated, all delivered
+   * - ``second_error``
+     - an error, then a second one in the resend after its first frame
+     - two episodes
+   * - ``burst``
+     - 8 error words in a frame, 10 flipped words across two frames, 4 words dropped, 12
+       error words on any words
+     - one episode each
+   * - ``bc_burst``
+     - broadcasts back to back both ways, flips in each of their words, then an error in
+       the B resend burst that follows a data error
+     - one episode per fault, two for the burst case
+   * - ``bc_stall``
+     - the broadcast sink of end B stopped for 4,000 cycles
+     - the FIFO fills to the B window and no further, end A takes no more, nothing lost
+   * - ``trailing_ack``
+     - model case RM-1: end A sends and stops, every ACK back to it is dropped for 200
+       cycles
+     - FULL sent, retry buffer empties, no episode
+   * - ``grant_length``
+     - model case RM-2: one VC, words written in bursts of 1 to 100 with pauses
+     - no frame stalls, every frame reported with its length
+   * - ``max_frames``
+     - model case RM-3: full rate, no backpressure, frame lengths 64 and 1 in a fixed
+       pattern
+     - all delivered, holding buffer assertions quiet
+   * - ``abort_lost``
+     - model case RM-4: mask change in the middle of a first transmission, with the abort
+       ALIGN made an error word, or dropped together with the next start word
+     - one episode, nothing delivered twice or spliced
+   * - ``mask_change``
+     - twelve mask changes, most in the middle of data frames
+     - no episode, nothing lost or delivered twice
+   * - ``dll_reset``
+     - three link outages with a DLL reset at both ends, in traffic
+     - only the losses above, traffic resumes, no episode
+   * - ``lost_frame``
+     - a whole 8-word data frame dropped on a nearly idle link
+     - one episode, found by the next idle frame or start word
+   * - ``retry_timing``
+     - isolated errors with no backpressure
+     - error word at ``sdl_rrx`` to NACK on ``tx_words`` of the same end within 2 cycles,
+       ``nack_rx`` at ``sdl_rtx`` to the ALIGN word of the resend on ``tx_words`` within 3
+       cycles
+
+Every case prints the retry timing it saw, and ``+TRACE`` prints each word entering a
+channel and every event of the two units.
+
+Running
+~~~~~~~
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
+       -F rtl/sdl.f -F dv/unit/dll/dll_tb.f --top-module tb_sdl_dll -Mdir build/tb_dll
+   dv/run_tests.sh build/tb_dll/Vtb_sdl_dll dv/unit/dll/dll.list build/tb_dll
+
+Adding ``-GLARGE=1`` builds the large set. Without ``+TEST`` the binary runs every case of
+``dv/unit/dll/dll.list`` (or of ``+LIST=file``) in one process and ends with
+``N passed, N failed``. An assertion in the design stops that process, so the per-case run
+is the one to use when the design fails.

@@ -24,7 +24,7 @@ module tb_dll_bc_sink
     if (!rst_n) begin
       held = 0;
       held_max <= '0;
-      bc_exit <= 1'b0;
+      bc_exit  <= 1'b0;
       rng = mix64({32'h51c, knobs.seed});
     end else begin
       bc_exit <= 1'b0;

@@ -24,12 +24,12 @@ module tb_dll_bc_source
     logic [31:0] count;
     logic free;
     if (!rst_n) begin
-      bc_req <= '0;
+      bc_req   <= '0;
       bc_taken <= '0;
       rng = mix64({32'hbc5, knobs.seed, 8'(END_ID)});
     end else begin
       count = bc_taken;
-      free = !bc_req.valid;
+      free  = !bc_req.valid;
       if (bc_take) begin
         if (!bc_req.valid) begin
           tb_error("bc_take without bc_req.valid");
@@ -39,7 +39,8 @@ module tb_dll_bc_source
         end
       end
       if (free) begin
-        if (count < 32'(knobs.bc_count) && draw(100) < knobs.bc_pct) bc_req <= bc_item(END_ID, count);
+        if (count < 32'(knobs.bc_count) && draw(100) < knobs.bc_pct)
+          bc_req <= bc_item(END_ID, count);
         else bc_req <= '0;
       end
       bc_taken <= count;

@@ -183,7 +183,8 @@
     inject(1, fault_burst(FK_DATA, 20, FA_ERR, 8), '0, 1, "8 error words");
     inject(1, fault_burst(FK_DATA, 60, FA_FLIP, 10), '0, 1, "10 flipped words across two frames");
     inject(0, fault_burst(FK_DATA, 30, FA_DROP, 4), '0, 1, "4 words lost");
-    inject(0, fault_burst(FK_ANY, 0, FA_ERR, 40), '0, 1, "40 error words");
+    // The burst must end before the resend can come back, or it also hits the resend.
+    inject(0, fault_burst(FK_ANY, 0, FA_ERR, 12), '0, 1, "12 error words");
     stop_sources();
     finish();
   endtask
@@ -415,6 +416,26 @@
       tb_error($sformatf("NACK to resend took up to %0d cycles, budget %0d", resend_time.max, RESEND_BUDGET));
   endtask
 
+  // A whole data frame lost on a quiet link: the idle frame that follows shows the gap.
+  task automatic case_lost_frame();
+    endless_traffic();
+    knobs_a.source_pct = 8'd1;
+    knobs_b.source_pct = 8'd1;
+    knobs_a.bc_count = '0;
+    knobs_b.bc_count = '0;
+    knobs_a.len_pattern = {8{7'd8}};
+    knobs_b.len_pattern = {8{7'd8}};
+    knobs_a.pattern_len = 4'd8;
+    knobs_b.pattern_len = 4'd8;
+    start();
+    wait_cycles(400);
+    for (int i = 0; i < 6; i++) begin
+      inject(i % 2 == 0, fault_burst(FK_DATA, 0, FA_DROP, 10), '0, 1, "data frame lost");
+    end
+    stop_sources();
+    finish();
+  endtask
+
   task automatic run_case(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -436,6 +457,7 @@
       "mask_change": case_mask_change();
       "dll_reset": case_dll_reset();
       "retry_timing": case_retry_timing();
+      "lost_frame": case_lost_frame();
       default: found = 1'b0;
     endcase
   endtask

@@ -22,7 +22,7 @@ module tb_dll_channel
     output logic tx_ready,
 
     output sdl_word_t [DP-1:0] rx_words,
-    output logic [DP-1:0] rx_valid,
+    output logic [DP-1:0] rx_valid,  // low in the cycle in which link_up falls
     output logic [DP-1:0] rx_err,
     output logic detect,  // rx_words holds the word at which the far end can see a fault
 
@@ -45,7 +45,9 @@ module tb_dll_channel
   } entry_t;
 
   entry_t queue[$];
+  logic [DP-1:0] rx_valid_q;
   logic [63:0] rng;
+  bit trace = $test$plusargs("TRACE");
   logic ready_q;
 
   function automatic int unsigned draw(input int unsigned range);
@@ -58,6 +60,7 @@ module tb_dll_channel
   endfunction
 
   assign tx_ready = ready_q & link_up & ~mask_change;
+  assign rx_valid = rx_valid_q & {DP{link_up}};
 
   // STREAM STATE AT THE INPUT
   frame_kind_e outer;
@@ -109,17 +112,17 @@ module tb_dll_channel
 
   function automatic void advance();
     active++;
-    skip_left = (active < MAX_FAULTS) ? int'(faults[active].skip) : 0;
+    skip_left  = (active < MAX_FAULTS) ? int'(faults[active].skip) : 0;
     seen_align = 1'b0;
-    seen_end = 1'b0;
+    seen_end   = 1'b0;
   endfunction
 
   // Classify one transmit stream word and check the framing and CRCs that sdl_rtx built.
   task automatic classify(input sdl_word_t w, output frame_kind_e kind, output logic [7:0] pos);
     sdl_cw_e cw;
     logic [15:0] param;
-    kind = FK_NONE;
-    pos = 8'd0;
+    kind  = FK_NONE;
+    pos   = 8'd0;
     param = w.data[31:16];
     if (is_control(w)) begin
       if (!cw_known(w.data[15:8])) begin
@@ -149,15 +152,17 @@ module tb_dll_channel
         CW_END: begin
           pos = POS_END;
           if (bc_open) begin
-            if (bc_words != 2) tb_error($sformatf("broadcast frame with %0d payload words", bc_words));
-            if (param != bc_crc) tb_error("broadcast END with a wrong CRC-16 in the transmit stream");
+            if (bc_words != 2)
+              tb_error($sformatf("broadcast frame with %0d payload words", bc_words));
+            if (param != bc_crc)
+              tb_error("broadcast END with a wrong CRC-16 in the transmit stream");
             bc_open = 1'b0;
             kind = FK_BC;
           end else if (outer != FK_NONE) begin
             if (outer == FK_DATA && (outer_count < 1 || outer_count > MAX_FRAME_WORDS))
               tb_error($sformatf("data frame with %0d payload words", outer_count));
             if (param != outer_crc) tb_error("END with a wrong CRC-16 in the transmit stream");
-            kind = outer;
+            kind  = outer;
             outer = FK_NONE;
           end else begin
             tb_error("END with no frame open in the transmit stream");
@@ -188,7 +193,8 @@ module tb_dll_channel
     end
   endtask
 
-  function automatic bit fault_matches(input fault_t f, input frame_kind_e kind, input logic [7:0] pos);
+  function automatic bit fault_matches(input fault_t f, input frame_kind_e kind,
+                                       input logic [7:0] pos);
     if (!f.valid || kind == FK_NONE) return 0;
     if (cycle < f.from_cycle) return 0;
     if (f.to_cycle != 0 && cycle >= f.to_cycle) return 0;
@@ -234,7 +240,7 @@ module tb_dll_channel
         hit = 1'b1;
         action = faults[active].action;
         fired_count[active]++;
-        burst_left = int'(faults[active].length) - 1;
+        burst_left   = int'(faults[active].length) - 1;
         burst_action = action;
         if (faults[active].hits != 0 && fired_count[active] == int'(faults[active].hits)) advance();
       end
@@ -251,12 +257,25 @@ module tb_dll_channel
 
     // detection point of a flipped word is the END of its own frame
     if (pos == POS_END && kind == FK_BC && detect_bc) begin
-      e.detect = 1'b1;
+      e.detect  = 1'b1;
       detect_bc = 1'b0;
     end else if (pos == POS_END && kind != FK_BC && detect_outer) begin
       e.detect = 1'b1;
       detect_outer = 1'b0;
     end
+
+    if (trace)
+      $display(
+          "%m %0d: %h %h kind %s pos %0d%s",
+          cycle,
+          w.k,
+          w.data,
+          kind.name(),
+          pos,
+          hit ? $sformatf(
+              " fault %s", action.name()
+          ) : ""
+      );
 
     if (hit) begin
       case (action)
@@ -290,7 +309,7 @@ module tb_dll_channel
       rng = mix64({32'hc4a77e1, knobs.seed});
       ready_q <= 1'b0;
       rx_words <= '0;
-      rx_valid <= '0;
+      rx_valid_q <= '0;
       rx_err <= '0;
       detect <= 1'b0;
       full_words <= '0;
@@ -305,7 +324,7 @@ module tb_dll_channel
       seen_end = 1'b0;
       armed_id = arm_id;
       for (int i = 0; i < MAX_FAULTS; i++) fired_count[i] = 0;
-      gap = 0;
+      gap  = 0;
       held = 1'b0;
     end else begin
       // NEW FAULT SET
@@ -385,7 +404,7 @@ module tb_dll_channel
         end
       end
       rx_words <= words_out;
-      rx_valid <= valid_out;
+      rx_valid_q <= valid_out;
       rx_err <= err_out;
       detect <= detect_out;
       ready_q <= chance(knobs.ready_pct);
@@ -395,7 +414,7 @@ module tb_dll_channel
   always_comb begin
     for (int i = 0; i < MAX_FAULTS; i++) begin
       fired[i] = 16'(fired_count[i]);
-      done[i] = (i < int'(active));
+      done[i]  = (i < int'(active));
     end
     queued = 32'(queue.size());
     mid_frame = (outer == FK_DATA) && (outer_count >= 3);

@@ -52,7 +52,7 @@ module tb_dll_grant
     logic take;
 
     if (!rst_n) begin
-      grant <= '0;
+      grant  <= '0;
       credit <= '0;
       for (int i = 0; i < MAX_VCS; i++) open_words[i] = 0;
       for (int i = 0; i < 3; i++) recent[i] = 0;
@@ -66,11 +66,13 @@ module tb_dll_grant
       // NEXT GRANT
       // Worked out from the counts before this edge, so a report in this cycle only adds room.
       next = '0;
-      if (knobs.pattern_len != 0) cap = int'(knobs.len_pattern[pattern_index % knobs.pattern_len]);
+      if (knobs.pattern_len != 0) cap = int'(knobs.len_pattern[pattern_index%knobs.pattern_len]);
       else if (knobs.len_random) cap = 1 + draw(int'(knobs.len_cap));
       else cap = int'(knobs.len_cap);
       room = int'(retry_free_words) - int'(recent[0] + recent[1] + recent[2]);
-      if (!take && blank == 0 && link_up && !dll_reset && draw(100) < knobs.grant_pct && room > 0) begin
+      if (!take && blank == 0 && link_up && !dll_reset && draw(
+              100
+          ) < knobs.grant_pct && room > 0) begin
         for (int k = 1; k <= int'(NV); k++) begin
           v = (next_vc + k) % NV;
           avail = written[v] - committed[v] - open_words[v];
@@ -99,7 +101,8 @@ module tb_dll_grant
       end
 
       // REPORTS
-      if (frame_done.valid) open_words[frame_done.vc] -= min2(open_words[frame_done.vc], frame_done.words);
+      if (frame_done.valid)
+        open_words[frame_done.vc] -= min2(open_words[frame_done.vc], frame_done.words);
       if (refund.valid) open_words[refund.vc] -= min2(open_words[refund.vc], refund.words);
 
       // CREDIT
@@ -109,13 +112,14 @@ module tb_dll_grant
         if (take && grant.vc == i) c -= 32'(grant.len);
         if (refund.valid && refund.vc == i) c += 32'(refund.words);
         if (fct_rx.valid && fct_rx.vc == i) c += 32'(fct_rx.mult) * FCT_UNIT_WORDS;
-        if (c > CFG.rx_vc_words) tb_error($sformatf("credit of VC %0d above the receive buffer", i));
+        if (c > CFG.rx_vc_words)
+          tb_error($sformatf("credit of VC %0d above the receive buffer", i));
         credit[i] <= c;
       end
 
       if (dll_reset) begin
         credit <= '0;
-        grant <= '0;
+        grant  <= '0;
         for (int i = 0; i < MAX_VCS; i++) open_words[i] = 0;
         for (int i = 0; i < 3; i++) recent[i] = 0;
         blank = 2;

@@ -109,16 +109,16 @@ package tb_dll_pkg;
   } fault_action_e;
 
   typedef struct packed {
-    logic valid;
-    frame_kind_e kind;
-    logic [7:0] position;      // 0 start word, 1 to 64 payload word, POS_END
+    logic          valid;
+    frame_kind_e   kind;
+    logic [7:0]    position;      // 0 start word, 1 to 64 payload word, POS_END
     fault_action_e action;
-    logic [7:0] skip;          // matches let through first
-    logic [7:0] length;        // words hit from the match on, 1 for a single word
-    logic [7:0] hits;          // matches hit, 0 for all until to_cycle
-    logic after_resend;        // only after an ALIGN and then an END
-    logic [31:0] from_cycle;
-    logic [31:0] to_cycle;     // 0 for no limit
+    logic [7:0]    skip;          // matches let through first
+    logic [7:0]    length;        // words hit from the match on, 1 for a single word
+    logic [7:0]    hits;          // matches hit, 0 for all until to_cycle
+    logic          after_resend;  // only after an ALIGN and then an END
+    logic [31:0]   from_cycle;
+    logic [31:0]   to_cycle;      // 0 for no limit
   } fault_t;
 
   function automatic fault_t fault_at(input frame_kind_e kind, input int unsigned position,
@@ -137,30 +137,30 @@ package tb_dll_pkg;
 
   // KNOBS
   typedef struct packed {
-    logic [31:0] seed;
-    logic [MAX_VCS-1:0][15:0] words;  // words each VC sends in the case
-    logic [15:0] bc_count;            // broadcasts sent
-    logic [7:0] source_pct;           // chance per cycle that a VC source writes words
-    logic [7:0] chunk;                // source pauses after 1 to chunk words, 0 for none
-    logic [7:0] bc_pct;               // chance per cycle of a new broadcast offer
-    logic [7:0] bc_sink_pct;          // chance per cycle that the broadcast sink takes one
-    logic bc_sink_stall;
-    logic [7:0] fct_pct;              // chance per cycle that a due FCT is offered
-    logic [7:0] grant_pct;            // chance per cycle that a grant is offered
-    logic [6:0] len_cap;              // longest grant
-    logic len_random;                 // cap of each grant drawn from 1 to len_cap
-    logic [7:0][6:0] len_pattern;     // caps in turn, used when pattern_len is not zero
-    logic [3:0] pattern_len;
-    logic undelayed;                  // every broadcast must arrive with delayed clear
+    logic [31:0]              seed;
+    logic [MAX_VCS-1:0][15:0] words;          // words each VC sends in the case
+    logic [15:0]              bc_count;       // broadcasts sent
+    logic [7:0]               source_pct;     // chance per cycle that a VC source writes words
+    logic [7:0]               chunk;          // source pauses after 1 to chunk words, 0 for none
+    logic [7:0]               bc_pct;         // chance per cycle of a new broadcast offer
+    logic [7:0]               bc_sink_pct;    // chance per cycle that the broadcast sink takes one
+    logic                     bc_sink_stall;
+    logic [7:0]               fct_pct;        // chance per cycle that a due FCT is offered
+    logic [7:0]               grant_pct;      // chance per cycle that a grant is offered
+    logic [6:0]               len_cap;        // longest grant
+    logic                     len_random;     // cap of each grant drawn from 1 to len_cap
+    logic [7:0][6:0]          len_pattern;    // caps in turn, used when pattern_len is not zero
+    logic [3:0]               pattern_len;
+    logic                     undelayed;      // every broadcast must arrive with delayed clear
   } end_knobs_t;
 
   typedef struct packed {
     logic [31:0] seed;
-    logic [15:0] delay;               // cycles from tx_words to rx_words
-    logic [7:0] ready_pct;            // chance per cycle of tx_ready
-    logic [7:0] throttle_pct;         // chance per cycle of no words out
-    logic [7:0] idle_pct;             // chance per beat of an IDLE word in front
-    logic [1:0] mask_drop_cycles;     // beats dropped at a mask change
+    logic [15:0] delay;             // cycles from tx_words to rx_words
+    logic [7:0]  ready_pct;         // chance per cycle of tx_ready
+    logic [7:0]  throttle_pct;      // chance per cycle of no words out
+    logic [7:0]  idle_pct;          // chance per beat of an IDLE word in front
+    logic [1:0]  mask_drop_cycles;  // beats dropped at a mask change
   } chan_knobs_t;
 
 endpackage

@@ -65,10 +65,13 @@ module tb_dll_scoreboard
           end else begin
             expected = payload_word(NEAR_ID, v, next[v]);
             if (rxd_words[j] != expected)
-              tb_error($sformatf("VC %0d word %0d: delivered %h, expected %h", v, next[v],
-                                 rxd_words[j], expected));
+              tb_error(
+                  $sformatf(
+                  "VC %0d word %0d: delivered %h, expected %h", v, next[v], rxd_words[j], expected
+                  ));
             if (next[v] >= near_committed[v])
-              tb_error($sformatf("VC %0d word %0d delivered before its frame was committed", v, next[v]));
+              tb_error($sformatf(
+                       "VC %0d word %0d delivered before its frame was committed", v, next[v]));
             next[v]++;
           end
         end
@@ -78,13 +81,16 @@ module tb_dll_scoreboard
       if (near_bc_take && near_bc_req.valid) bc_taken <= bc_taken + 1;
       if (bc_rx.valid) begin
         index = int'(bc_rx.data[23:0]);
-        item = bc_item(NEAR_ID, index);
+        item  = bc_item(NEAR_ID, index);
         if (bc_rx.channel != item.channel || bc_rx.data != item.data) begin
-          tb_error($sformatf("broadcast %h on channel %0d is not one that was sent", bc_rx.data, bc_rx.channel));
+          tb_error($sformatf(
+                   "broadcast %h on channel %0d is not one that was sent", bc_rx.data, bc_rx.channel
+                   ));
         end else begin
           if (index != bc_delivered)
             tb_error($sformatf("broadcast %0d delivered, expected %0d", index, bc_delivered));
-          if (index >= bc_taken) tb_error($sformatf("broadcast %0d delivered before it was taken", index));
+          if (index >= bc_taken)
+            tb_error($sformatf("broadcast %0d delivered before it was taken", index));
           bc_delivered <= 32'(index) + 1;
         end
         if (near_knobs.undelayed && bc_rx.delayed)
@@ -99,8 +105,13 @@ module tb_dll_scoreboard
         end else begin
           f = fct_queue.pop_front();
           if (fct_rx.vc != f.vc || fct_rx.mult != f.mult)
-            tb_error($sformatf("FCT VC %0d x%0d delivered, expected VC %0d x%0d", fct_rx.vc,
-                               fct_rx.mult, f.vc, f.mult));
+            tb_error($sformatf(
+                     "FCT VC %0d x%0d delivered, expected VC %0d x%0d",
+                     fct_rx.vc,
+                     fct_rx.mult,
+                     f.vc,
+                     f.mult
+                     ));
         end
       end
 

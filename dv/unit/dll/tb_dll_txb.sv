@@ -34,7 +34,7 @@ module tb_dll_txb
 );
 
   typedef struct packed {
-    logic [VC_W-1:0] vc;
+    logic [VC_W-1:0]  vc;
     logic [LEN_W-1:0] len;
     logic [LEN_W-1:0] reported;
   } frame_t;
@@ -80,8 +80,14 @@ module tb_dll_txb
       return;
     end
     if (int'(frames[found].reported) + int'(r.words) > int'(frames[found].len)) begin
-      tb_error($sformatf("%s of %0d words on VC %0d exceeds the frame length %0d (%0d reported)",
-                         what, r.words, r.vc, frames[found].len, frames[found].reported));
+      tb_error($sformatf(
+               "%s of %0d words on VC %0d exceeds the frame length %0d (%0d reported)",
+               what,
+               r.words,
+               r.vc,
+               frames[found].len,
+               frames[found].reported
+               ));
       frames.delete(found);
       return;
     end
@@ -122,7 +128,8 @@ module tb_dll_txb
       shown = 0;
       for (int j = 0; j < DP; j++) shown += int'(txb_avail[j]);
       if (int'(txb_take) > shown)
-        tb_error($sformatf("txb_take of %0d with %0d words shown on VC %0d", txb_take, shown, txb_vc));
+        tb_error($sformatf("txb_take of %0d with %0d words shown on VC %0d", txb_take, shown, txb_vc
+                 ));
       else if (txb_take != 0) t[txb_vc] += 32'(txb_take);
 
       // COMMIT AND ROLLBACK
@@ -130,12 +137,16 @@ module tb_dll_txb
         tb_error("txb_commit and frame_done differ");
       if (txb_commit.valid) begin
         if (committed[txb_commit.vc] + 32'(txb_commit.words) > taken[txb_commit.vc])
-          tb_error($sformatf("txb_commit of %0d words on VC %0d beyond the words taken",
-                             txb_commit.words, txb_commit.vc));
+          tb_error($sformatf(
+                   "txb_commit of %0d words on VC %0d beyond the words taken",
+                   txb_commit.words,
+                   txb_commit.vc
+                   ));
         c[txb_commit.vc] += 32'(txb_commit.words);
       end
       if (txb_rollback_valid) begin
-        if (txb_take != 0 && txb_vc == txb_rollback_vc) tb_error("take from a VC being rolled back");
+        if (txb_take != 0 && txb_vc == txb_rollback_vc)
+          tb_error("take from a VC being rolled back");
         t[txb_rollback_vc] = c[txb_rollback_vc];
         h[txb_rollback_vc] = 2'd2;
       end
@@ -149,8 +160,9 @@ module tb_dll_txb
           promised = 0;
           foreach (frames[i]) if (frames[i].vc == grant.vc) promised += int'(frames[i].len);
           if (int'(grant.len) + promised > int'(written[grant.vc] - committed[grant.vc]))
-            tb_error($sformatf("grant model offered %0d words on VC %0d beyond the buffer",
-                               grant.len, grant.vc));
+            tb_error(
+                $sformatf(
+                "grant model offered %0d words on VC %0d beyond the buffer", grant.len, grant.vc));
           f.vc = grant.vc;
           f.len = grant.len;
           f.reported = '0;
@@ -175,7 +187,9 @@ module tb_dll_txb
         room = CFG.tx_vc_words - 1 - (w[v] - c[v]);
         if (pause[v] > 0) begin
           pause[v]--;
-        end else if (w[v] < 32'(knobs.words[v]) && room >= 2 * DP && draw(100) < knobs.source_pct) begin
+        end else if (w[v] < 32'(knobs.words[v]) && room >= 2 * DP && draw(
+                100
+            ) < knobs.source_pct) begin
           n = 1 + draw(2 * DP);
           if (n > knobs.words[v] - w[v]) n = knobs.words[v] - w[v];
           w[v] += 32'(n);

@@ -353,6 +353,16 @@ module tb_sdl_dll;
     end
   end
 
+  // EVENT TRACE
+  always @(posedge clk) begin
+    if (rst_n && $test$plusargs("TRACE")) begin
+      if (rrx_ev_a != '0) $display("rrx A %0d: %p", cycle, rrx_ev_a);
+      if (rrx_ev_b != '0) $display("rrx B %0d: %p", cycle, rrx_ev_b);
+      if (rtx_ev_a != '0) $display("rtx A %0d: %p", cycle, rtx_ev_a);
+      if (rtx_ev_b != '0) $display("rtx B %0d: %p", cycle, rtx_ev_b);
+    end
+  end
+
   // RETRY TIMING
   // NACK at the transmitter to the ALIGN word of the resend, and error word at the receiver
   // to the NACK word on the same end's transmit stream.
@@ -440,7 +450,7 @@ module tb_sdl_dll;
       if (track_b) begin
         if (!nack_seen_b && has_word(tx_words_b, tx_valid_b, CW_NACK)) begin
           nack_seen_b = 1'b1;
-          nack_out_b = cycle;
+          nack_out_b  = cycle;
         end
         if (rrx_ev_b.ev_episode) episode_seen_b = 1'b1;
         if (episode_seen_b && nack_seen_b) begin
@@ -453,7 +463,7 @@ module tb_sdl_dll;
       if (track_a) begin
         if (!nack_seen_a && has_word(tx_words_a, tx_valid_a, CW_NACK)) begin
           nack_seen_a = 1'b1;
-          nack_out_a = cycle;
+          nack_out_a  = cycle;
         end
         if (rrx_ev_a.ev_episode) episode_seen_a = 1'b1;
         if (episode_seen_a && nack_seen_a) begin
@@ -584,12 +594,38 @@ module tb_sdl_dll;
 
   function automatic string status();
     string s;
-    s = $sformatf("A->B delivered %0d of %0d words, bc %0d of %0d; B->A %0d of %0d, bc %0d of %0d; ",
-                  total(delivered_ab), total(written_a), bc_delivered_ab, bc_taken_ab,
-                  total(delivered_ba), total(written_b), bc_delivered_ba, bc_taken_ba);
-    s = {s, $sformatf("retry free %0d and %0d of %0d, frames open %0d and %0d, queued %0d and %0d",
-                      retry_free_a, retry_free_b, CFG.retry_words, frames_open_a, frames_open_b,
-                      queued_ab, queued_ba)};
+    s = $sformatf(
+        "A->B delivered %0d of %0d words, bc %0d of %0d; B->A %0d of %0d, bc %0d of %0d; ",
+        total(
+            delivered_ab
+        ),
+        total(
+            written_a
+        ),
+        bc_delivered_ab,
+        bc_taken_ab,
+        total(
+            delivered_ba
+        ),
+        total(
+            written_b
+        ),
+        bc_delivered_ba,
+        bc_taken_ba
+    );
+    s = {
+      s,
+      $sformatf(
+          "retry free %0d and %0d of %0d, frames open %0d and %0d, queued %0d and %0d",
+          retry_free_a,
+          retry_free_b,
+          CFG.retry_words,
+          frames_open_a,
+          frames_open_b,
+          queued_ab,
+          queued_ba
+      )
+    };
     return s;
   endfunction
 
@@ -612,8 +648,8 @@ module tb_sdl_dll;
 
     before_a = episodes_rrx_a;
     before_b = episodes_rrx_b;
-    want_ab = {2'b00, ab1.valid, ab0.valid};
-    want_ba = {2'b00, ba1.valid, ba0.valid};
+    want_ab  = {2'b00, ab1.valid, ab0.valid};
+    want_ba  = {2'b00, ba1.valid, ba0.valid};
     @(posedge clk);
     faults_ab <= {fault_t'(0), fault_t'(0), ab1, ab0};
     faults_ba <= {fault_t'(0), fault_t'(0), ba1, ba0};
@@ -634,8 +670,14 @@ module tb_sdl_dll;
     got_a = episodes_rrx_a - before_a;
     got_b = episodes_rrx_b - before_b;
     if (got_b != expect_b || got_a != expect_a)
-      tb_error($sformatf("%s: retry episodes %0d at B and %0d at A, expected %0d and %0d", what,
-                         got_b, got_a, expect_b, expect_a));
+      tb_error($sformatf(
+               "%s: retry episodes %0d at B and %0d at A, expected %0d and %0d",
+               what,
+               got_b,
+               got_a,
+               expect_b,
+               expect_a
+               ));
     expected_a += expect_a;
     expected_b += expect_b;
     faults_ab <= '0;
@@ -672,16 +714,31 @@ module tb_sdl_dll;
     if (episodes_rrx_a != expected_a)
       tb_error($sformatf("%0d retry episodes at A, expected %0d", episodes_rrx_a, expected_a));
     if (episodes_rtx_a != episodes_rrx_b)
-      tb_error($sformatf("%0d resend episodes at A for %0d receive episodes at B", episodes_rtx_a, episodes_rrx_b));
+      tb_error(
+          $sformatf(
+          "%0d resend episodes at A for %0d receive episodes at B", episodes_rtx_a, episodes_rrx_b
+          ));
     if (episodes_rtx_b != episodes_rrx_a)
-      tb_error($sformatf("%0d resend episodes at B for %0d receive episodes at A", episodes_rtx_b, episodes_rrx_a));
-    $display("  %s: %0d cycles, frames %0d and %0d, episodes A %0d B %0d, lost words %0d and %0d, lost broadcasts %0d and %0d",
-             case_name, cycle - case_start, frames_started_a, frames_started_b, episodes_rrx_a,
-             episodes_rrx_b, lost_words_ab, lost_words_ba, lost_bc_ab, lost_bc_ba);
+      tb_error(
+          $sformatf(
+          "%0d resend episodes at B for %0d receive episodes at A", episodes_rtx_b, episodes_rrx_a
+          ));
+    $display(
+        "  %s: %0d cycles, frames %0d and %0d, episodes A %0d B %0d, lost words %0d and %0d, lost broadcasts %0d and %0d",
+        case_name, cycle - case_start, frames_started_a, frames_started_b, episodes_rrx_a,
+        episodes_rrx_b, lost_words_ab, lost_words_ba, lost_bc_ab, lost_bc_ba);
     if (resend_time.count != 0 || nack_time.count != 0)
-      $display("  timing: nack_rx to ALIGN on tx_words %0d samples, %0d to %0d cycles (budget %0d); error word at rrx to NACK on tx_words %0d samples, %0d to %0d cycles (budget %0d)",
-               resend_time.count, resend_time.min, resend_time.max, RESEND_BUDGET, nack_time.count,
-               nack_time.min, nack_time.max, NACK_BUDGET);
+      $display(
+          "  timing: nack_rx to ALIGN on tx_words %0d samples, %0d to %0d cycles (budget %0d); error word at rrx to NACK on tx_words %0d samples, %0d to %0d cycles (budget %0d)",
+          resend_time.count,
+          resend_time.min,
+          resend_time.max,
+          RESEND_BUDGET,
+          nack_time.count,
+          nack_time.min,
+          nack_time.max,
+          NACK_BUDGET
+      );
   endtask
 
   // Wait for a data frame in the middle of its payload on one stream, then pulse mask_change.
@@ -737,7 +794,9 @@ module tb_sdl_dll;
         $display("FAIL cannot open case list %s", list);
         failed++;
       end else begin
-        while (!$feof(fd)) begin
+        while (!$feof(
+            fd
+        )) begin
           got = $fscanf(fd, "%s %d\n", name, case_seed);
           if (got == 2) run_one(name, case_seed);
           else if (got > 0) begin

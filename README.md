@@ -40,14 +40,14 @@ register header in `sw/sdl_lnk_regs.h`.
 ## Running
 
 The test command, which `.ci/run` calls, is
-`make lint elab && make -j3 tbs && make test`.
+`make lint elab && make -j5 tbs && make test`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, and a check that the generated control word table matches its generator |
 | `make elab` | Yosys reads both builds and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make tbs` | builds the three testbench binaries (run it with `-j3`) |
-| `make test` | the `sdl_lane` unit testbench and the top-level tests of two codecs back to back, in the small and in the large build |
+| `make tbs` | builds the five testbench binaries (run it with `-j5`) |
+| `make test` | the `sdl_lane` unit testbench, the data link layer unit testbench (`sdl_rtx` and `sdl_rrx` back to back) and the top-level tests of two codecs back to back, each in the small and the large build where it applies |
 | `make model` | the Murphi models of the retry protocol (needs the `rumur` package, not part of CI) |
 
 Tools used: Verilator 5.052, slang, Yosys with the slang front end, Python 3, and rumur
