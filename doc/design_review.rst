@@ -33,7 +33,7 @@ covered", no test exercises the case yet, and the case is also listed in
      - data loss
      - A broadcast is acknowledged only when it leaves the receive FIFO, which is as deep
        as the B window (4), so a slow sink holds back the far port.
-     - not yet covered
+     - ``bc_stall`` (``make test-dll``) and ``broadcast`` (``make test-top``, sinks ready 3 % of the time)
    * - DR-3
      - A lane dies in one direction in mid-frame. The far transmitter keeps the lane in
        its mask until it sees eight LOS words, the resend starts on the dead lane, and the
@@ -84,7 +84,7 @@ covered", no test exercises the case yet, and the case is also listed in
      - data corruption
      - The broadcast holding buffer is a circular buffer with write, commit and read
        pointers, two frames plus slack.
-     - not yet covered
+     - ``bc_burst`` and ``positions_bc`` (``make test-dll``)
    * - DR-9
      - After a reconnect with lost ACKs the retry buffer is nearly full. One frame is
        released and the next is fixed at 64 words with only 40 free, so it overwrites an
@@ -105,7 +105,7 @@ covered", no test exercises the case yet, and the case is also listed in
        the 3.2 ns period.
      - timing risk
      - Two pipeline stages.
-     - not yet covered (``make synth`` not yet run)
+     - ``make synth``: no failing setup path in either build (:doc:`implementation`)
    * - R2-1
      - A reset end clears its DLL-fresh flag after sending its first frame, but the cable
        drops before the far end's link came up. At the next link-up both flags are clear,
@@ -121,7 +121,7 @@ covered", no test exercises the case yet, and the case is also listed in
      - hang
      - The bucket also gains its increment for every eighth consecutive error word, so an
        unbroken run of errors overflows it and disconnects the lane.
-     - not yet covered
+     - error bucket run in the ``sdl_lane`` unit testbench (``make test-lane``)
    * - R2-3
      - The broadcast sink is stalled with four accepted broadcasts queued when the far end
        resets. The far end may send four new ones, which find the FIFO full, and the old
@@ -137,7 +137,7 @@ covered", no test exercises the case yet, and the case is also listed in
      - requirement miss
      - ALIGN carries an abort flag under its CRC-8. A good ALIGN column with the flag
        makes the receiver discard an open frame without an error.
-     - not yet covered
+     - ``mask_change`` and ``abort_lost`` (``make test-dll``); no top-level test yet
    * - R2-5
      - A broadcast placed between SIF and its END is accepted before the idle frame is
        checked, so SIF's last B number is one behind, which is a sequence error on an
@@ -145,4 +145,4 @@ covered", no test exercises the case yet, and the case is also listed in
      - requirement miss
      - No broadcast is placed between SIF and its END. This delays a broadcast by one
        word at most.
-     - not yet covered
+     - assertion ``a_no_bcast_in_sif`` in ``sdl_rtx``, active in every test, and ``positions_idle`` (``make test-dll``)

@@ -2,24 +2,39 @@ Known issues
 ============
 
 Each entry is a failing test, a missed or unmeasured target, or a feature that is not yet
-built or not yet tested, with its reason. No test in the suite fails at present
-(``dv/tests/cases/known_fail.list`` is empty).
+built or not yet tested, with its reason.
+
+Failing tests
+-------------
+
+These tests stay in the suite and are listed in the known-failure file beside their test
+list, so they are reported but do not fail ``make test``.
+
+- ``reconnect`` seed 17 in the large build (``make test-large``): after the A to B cable
+  is pulled on four lanes, the wire monitor sees a start word inside an open frame on end
+  B's transmit stream. The small build passes the same test.
+- ``retry_timing`` seed 18 in the data link layer unit testbench (``make test-dll``, both
+  builds): the NACK reaches the transmit stream 3 cycles after the error word reaches
+  ``sdl_rrx``, against 2 cycles in the retry budget. The receiver takes 2 cycles to reach
+  its verdict and the transmitter 1 to insert the NACK. The budget counts from
+  detection, so either the verdict moves one cycle earlier or the budget is read from the
+  verdict, and the specification has to settle which.
 
 Targets not yet measured
 ------------------------
 
 - Latency (48 core cycles), retry (round trip + 33 + 64 cycles), broadcast (one maximum
-  frame time + 16 cycles), slot start and share. No make target measures them yet, and the
-  large build has not yet been run through its own test list. The unit chapters give the
-  pipeline figures of each unit by construction only.
-- Timing at 312.5 MHz. ``make synth`` is set up but its figures are recorded in
-  :doc:`implementation` only where a run finished.
+  frame time + 16 cycles), slot start and share. No make target measures them yet. The
+  unit chapters give the pipeline figures of each unit by construction or from unit
+  harnesses that are not part of the repository.
+- Timing after placement and routing (``make pnr``), and hold at the fast corner.
+  ``make synth`` times the synthesized netlist before placement only.
 
 Not yet tested
 --------------
 
-- Multi-lane operation: striping on 2 to 4 lanes, the skew sweep, a lane dying in
-  mid-frame (DR-3), degradation and rejoin, and Standby under traffic.
+- Multi-lane operation beyond the small-build test list run on four lanes: the skew sweep,
+  a lane dying in mid-frame (DR-3), degradation and rejoin, and Standby under traffic.
 - Error injection beyond random single bit flips: flips aimed at each word type, bursts,
   lost NACK, a second error during a resend, a full retry buffer across a reconnect
   (DR-9), and the design review cases marked "not yet covered" in :doc:`design_review`.
