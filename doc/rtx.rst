@@ -7,13 +7,14 @@ It numbers and protects every frame, keeps the three retry buffers, releases the
 cumulative ACKs and resends on NACK. The stream runs without gaps between frames as long as
 ``tx_ready`` is high and something is ready.
 
-The unit is built from four modules:
+The unit is built from five modules:
 
 - ``sdl_rtx`` wires the others together.
 - ``sdl_rtx_frame`` is the word scheduler. It chooses the next frame, builds start words,
-  END words and CRCs, places NACK, ACK, FULL and broadcast words, owns the polarity, the
-  next D number and the allocation pointer of the data retry buffer, and holds the output
-  stage.
+  END words and CRCs, places NACK, ACK, FULL and broadcast words, and owns the polarity,
+  the next D number and the allocation pointer of the data retry buffer.
+- ``sdl_rtx_out`` holds the two-beat output stage and counts the spacing of NACK, ACK and
+  FULL words.
 - ``sdl_rtx_retry`` holds the data retry buffer, the D frame descriptors (which also serve
   as the FCT retry buffer), the cumulative release of space D and the resend fetch.
 - ``sdl_rtx_bcast`` holds the B window, the broadcast retry buffer and the broadcast frame
@@ -93,17 +94,22 @@ Each beat is filled in this order, up to DP words:
 4. broadcast frame words;
 5. words of the main stream, that is data, FCT and idle frames and the ALIGN word.
 
-The nesting is narrower than the specification allows:
+Nesting
+~~~~~~~
+
+We nest less than the specification allows. These are rules of the design, and the
+assertions check the second one:
 
 - NACK, ACK and FULL are never placed inside a broadcast frame. They wait for its END,
   which is at most three words away.
 - A broadcast frame starts only between two main-stream frames or between two words of a
-  data frame. It never starts inside an FCT or idle frame. A broadcast of the new polarity
-  inside an FCT or idle frame of the old polarity would end the far end's wait for the new
-  polarity before that frame closes, and the far end would then see a sequence error and a
-  second retry episode.
-- After a NACK of the other polarity no broadcast frame starts until the ALIGN word has
-  been loaded.
+  data frame, never inside an FCT or idle frame. The reason is the retry episode at the
+  far end. A broadcast of the new polarity placed inside an FCT or idle frame of the old
+  polarity ends the far end's wait for the new polarity before that frame closes. The
+  far end then judges the old-polarity frame as a sequence error and starts a second
+  episode with no fault on the line.
+- After a NACK of the other polarity no broadcast frame starts, and no NACK, ACK or FULL
+  word is loaded, until the ALIGN word has been loaded. This keeps the resend start short.
 
 ``ack_sent`` pulses in the cycle the ACK or NACK word is loaded, so the numbers sent are
 those shown on ``ack_req`` in that cycle. The 16-word gap is counted over words loaded
@@ -122,8 +128,8 @@ At most one start word is placed per beat. The next frame is chosen in this orde
 3. an FCT, when ``fct_req.valid`` is set and the D window has room;
 4. a new data frame, when ``grant.valid`` is set with a nonzero length, the D window has
    room and the data retry buffer has at least ``ceil(grant.len / DP)`` free entries;
-5. an idle frame, when nothing above is ready and the broadcast side has nothing queued
-   or being fetched.
+5. an idle frame, when nothing above is ready and the broadcast side has nothing taken
+   in this cycle, queued or being fetched.
 
 A frame that starts from ``grant``, ``fct_req`` or the resend queue is fixed at its start
 word. The grant and the FCT request are sampled in that cycle, and ``grant_take`` or
@@ -134,7 +140,12 @@ The ALIGN word is ``cw_word_crc8`` of ALIGN with ``abort_frame`` set and a zero 
 ``sdl_mlane`` replaces it by an ALIGN column with the current mask.
 
 An idle frame carries the current polarity, ``last_d`` equal to the next D number less one
-and ``last_b`` equal to the number of the last SBF loaded.
+and ``last_b`` equal to the next B number less one. Both are the highest numbers taken,
+which the far end has accepted once every frame has gone out. An ACK can overtake a
+resend, so the frames it covers are not sent again and the last start word sent can carry
+a lower number. Because no idle frame starts while a resend or a broadcast is still under
+way, every number up to these two has been sent in the current polarity or acknowledged
+by then.
 
 Sequence numbers and windows
 ----------------------------
@@ -183,6 +194,13 @@ may wait up to three cycles longer than the space itself.
 An ACK for space B in the same range of the B window releases B frames the same way, at the
 end of its cycle.
 
+During a resend the released frames are not fetched again. The descriptor cursor and the
+broadcast fetch pointer both move to the acknowledged number plus one when an ACK passes
+them. Frames already fetched, and the resent frame in progress, still go out whole, and
+the far end drops them as duplicates. The retry RAM is not written during a resend,
+because new frames start only after the last resent frame, so the released entries still
+hold their words.
+
 FULL
 ----
 
@@ -192,7 +210,15 @@ The FULL condition holds in a cycle when any of these is true:
 - ``fct_req.valid`` is set and the D window is full;
 - ``bc_req.valid`` is set and the B window is full;
 - the free space is less than 64 words and at least one D frame is unacknowledged, which
-  covers a waiting frame that ``sdl_mac`` shortened to the free space.
+  covers a waiting frame that ``sdl_mac`` shortened to the free space;
+- the main stream is between frames or in an idle frame, nothing else is waiting to be
+  sent (no ALIGN, resend, FCT, grant or broadcast) and at least one D or B frame is
+  unacknowledged.
+
+The last case recovers a lost trailing ACK. Without it an idle link would hold those
+frames until new traffic came, because an idle frame with the right numbers asks the far
+end for nothing. The far end answers FULL with an ACK for each space. On a long cable we
+send FULL every 64 words for about one round trip after each burst.
 
 ``full_rx`` needs no action here, because ``sdl_rrx`` answers it with ACKs.
 
@@ -207,9 +233,11 @@ polarity in cycle n acts as follows.
   is still to come keeps it and sends it first.
 - A dropped first transmission is rolled back: ``txb_rollback_valid`` and a ``refund`` of
   its whole length pulse in cycle n + 1, and its D number and retry space are reclaimed.
-- The ALIGN word is loaded in cycle n + 1 unless a kept END, the rest of a broadcast frame
-  or NACK, ACK and FULL words come first. With ``tx_ready`` high it is on ``tx_words`` in
-  cycle n + 2.
+- The output stage is not emptied. Beats already in it go out ahead of the ALIGN word,
+  and the far end, which waits for the new polarity, drops them or closes the open frame
+  at the ALIGN word.
+- The ALIGN word is loaded in cycle n + 1 unless a kept END or the rest of a broadcast
+  frame comes first. With ``tx_ready`` high it is on ``tx_words`` in cycle n + 2.
 - The resend sends every D frame from the acknowledged number plus one up to the next D
   number less one, data and FCT frames merged in number order, with the new polarity. The
   broadcast side refetches every unacknowledged B frame. A broadcast frame already started
@@ -257,6 +285,35 @@ is dropped without a rollback or refund, because the VC buffers and the MAC rese
 own state on the same pulse. ``ev.lost_frames`` reports the unacknowledged D and B frames
 that were flushed, with ``ev.ev_lost_valid``, in the next cycle.
 
+Retry protocol decisions
+------------------------
+
+The retry protocol models leave some choices to the design (see :doc:`retry_model`). We
+take them as follows.
+
+- ACK and NACK numbers count from the oldest unacknowledged frame. A number that would
+  release more frames than were sent, or none, is ignored.
+- A NACK of our own polarity is ignored, its acknowledgment included.
+- Every abort is followed by an abort marker, whether or not a frame was open. After a
+  NACK it is our ALIGN word, after a mask change the ALIGN column of ``sdl_mlane``. This
+  covers words of a complete frame that were still in the output stage or in
+  ``sdl_mlane`` when the abort came.
+- At a NACK the retry RAM read in flight and the resend queues are flushed. The output
+  stage is kept, as described under Retry, and the model's flush of it is not needed
+  because its beats are complete words that the far end drops.
+- A resent frame is fixed at its start word. An ACK that releases it lets it finish.
+- Space for the whole granted length is reserved at the SDF, and an abort gives all of it
+  back. A frame cut by a slot change writes the words sent into its descriptor at END but
+  keeps its whole reservation until it is acknowledged. This only delays the reuse of at
+  most 63 words.
+- A slot cut waits for the first payload word. After that it takes no further word, also
+  while the output stage is full, and END follows when there is room.
+- An aborted first transmission rolls the VC buffer head back to its first word
+  (``txb_rollback_valid``).
+
+``sdl_rtx`` relies on ``sdl_mac`` not to offer a grant in the cycle after ``grant_take``,
+because a one-word frame can end and the next SDF can be loaded in that cycle.
+
 Events
 ------
 
@@ -275,20 +332,32 @@ Field                  Cause
 Latency
 -------
 
-These figures follow from the pipeline, with ``tx_ready`` high. They have not yet been
-measured by a committed test.
+These figures follow from the pipeline. They have not yet been measured by a committed
+test.
 
 - Grant to SDF on ``tx_words``: one cycle when the main stream is between frames, since
   the SDF is loaded in the cycle the grant is seen. An idle frame in front adds up to two.
 - ``bc_req`` to SBF on ``tx_words``: the broadcast is accepted in its first cycle, read from
-  the buffer in the next, queued as a frame in the one after and loaded behind the word in
-  flight, about five cycles in all in the large build. In the small build a single word in
-  front (a pending END, ACK or FULL) costs a cycle each.
+  the buffer in the next and queued as a frame in the one after. It is loaded in the
+  fourth cycle and is on ``tx_words`` in the fifth. No idle frame starts from the cycle of
+  acceptance on, but an FCT or idle frame already open, or the ALIGN word after a NACK,
+  comes first.
 - NACK arrival to ALIGN on ``tx_words``: two cycles, more when a kept END or the rest of a
   broadcast frame stands in front.
 - ``ack_req.nack_pending`` to NACK on ``tx_words``: one cycle, more while a broadcast frame
-  is being sent or within 16 words of the previous NACK.
+  is being sent, while the ALIGN word of our own resend is due, or within 16 words of the
+  previous NACK.
 
+In the large build ``tx_ready`` is high in nearly every cycle, because four lanes take two
+words a cycle, so the output stage holds one beat and a word in front costs half a cycle.
+
+The small build has the same pipeline and the same cycle counts when nothing stands in
+front. Its longer figures come from the single lane alone. The datapath is one word wide,
+so every word in front takes a beat of its own, and ``sdl_mlane`` takes one word in two
+cycles, so the output stage fills to two words and every word in front costs two cycles.
+The worst case is the rest of a broadcast frame (three words) ahead of an SBF or ALIGN
+word, with two words in the output stage, which adds up to about seven cycles to the
+figures above. Shortening the pipeline would not remove any of it.
 Assertions
 ----------
 
@@ -297,5 +366,7 @@ exceeded, that a retry buffer write lands only in allocated space, that the retr
 never read and written in one cycle, that grants, FCTs and broadcasts are taken only while
 offered and words only while available, that ``tx_valid`` is contiguous and an offered beat
 stays unchanged until taken, that the frame, word and broadcast queues never overflow or
-underflow, that frames are allocated in number order, and that no broadcast frame starts
-inside an FCT or idle frame.
+underflow, that frames are allocated in number order, that a descriptor is fetched only
+for a frame still held, that no broadcast frame starts inside an FCT or idle frame, that
+no idle frame starts while a broadcast is still to be sent, and that no NACK, ACK or FULL
+word goes ahead of the ALIGN word of a resend.

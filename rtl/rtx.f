@@ -1,4 +1,5 @@
 sdl_rtx_bcast.sv
 sdl_rtx_retry.sv
+sdl_rtx_out.sv
 sdl_rtx_frame.sv
 sdl_rtx.sv

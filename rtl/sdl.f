@@ -21,6 +21,7 @@ sdl_mlane_rx.sv
 sdl_mlane.sv
 sdl_rtx_bcast.sv
 sdl_rtx_retry.sv
+sdl_rtx_out.sv
 sdl_rtx_frame.sv
 sdl_rtx.sv
 sdl_rrx_pkg.sv

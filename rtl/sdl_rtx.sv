@@ -99,7 +99,7 @@ module sdl_rtx
   logic      [BQ_PTR_W-1:0] bw_count;
   logic      [         1:0] bw_phase;
   logic      [         1:0] bw_pop;
-  logic      [   SEQ_W-1:0] b_last_sent;
+  logic      [   SEQ_W-1:0] b_last_taken;
   logic                     b_busy;
   logic                     b_wait_full;
   logic      [   SEQ_W-1:0] b_outstanding;
@@ -171,7 +171,7 @@ module sdl_rtx
       .bw_count          (bw_count),
       .bw_phase          (bw_phase),
       .bw_pop            (bw_pop),
-      .b_last_sent       (b_last_sent),
+      .b_last_taken      (b_last_taken),
       .b_busy            (b_busy),
       .b_wait_full       (b_wait_full),
       .b_outstanding     (b_outstanding),
@@ -238,7 +238,7 @@ module sdl_rtx
       .bw_count   (bw_count),
       .bw_phase   (bw_phase),
       .bw_pop     (bw_pop),
-      .last_sent  (b_last_sent),
+      .last_taken (b_last_taken),
       .busy       (b_busy),
       .wait_full  (b_wait_full),
       .outstanding(b_outstanding)

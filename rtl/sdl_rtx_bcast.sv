@@ -33,7 +33,7 @@ module sdl_rtx_bcast
     input  logic      [         1:0] bw_pop,
 
     // status
-    output logic [SEQ_W-1:0] last_sent,
+    output logic [SEQ_W-1:0] last_taken,
     output logic             busy,
     output logic             wait_full,   // a broadcast waits for the window
     output logic [SEQ_W-1:0] outstanding
@@ -53,6 +53,7 @@ module sdl_rtx_bcast
   logic [SEQ_W-1:0] ack_dist;
 
   assign outstanding = next_seq - acked - SEQ_W'(1);
+  assign last_taken = next_seq - SEQ_W'(1);
   assign window_full = outstanding >= SEQ_W'(B_WINDOW);
   assign wait_full = bc_req.valid && window_full;
   assign bc_take = bc_req.valid && enable && !window_full;
@@ -123,10 +124,8 @@ module sdl_rtx_bcast
     frame_words[3] = cw_word(CW_END, frame_crc);
   end
 
-  // head words and the SBF seen in a pop
-  logic [BQ_PTR_W-2:0] head_index     [DP];
-  logic                sbf_popped;
-  logic [   SEQ_W-1:0] sbf_popped_seq;
+  // head words
+  logic [BQ_PTR_W-2:0] head_index[DP];
 
   always_comb begin
     for (int j = 0; j < DP; j++) begin
@@ -135,25 +134,13 @@ module sdl_rtx_bcast
     end
   end
 
-  always_comb begin
-    sbf_popped = 1'b0;
-    sbf_popped_seq = '0;
-    for (int j = 0; j < DP; j++) begin
-      if (j < int'(bw_pop) && head_index[j][1:0] == 2'd0) begin
-        sbf_popped = 1'b1;
-        sbf_popped_seq = queue[head_index[j]].data[16+:SEQ_W];
-      end
-    end
-  end
-
   assign bw_count = queue_count;
   assign bw_phase = queue_rd[1:0];
-  assign busy = fetch_seq != next_seq || read_pending || queue_count != '0;
+  // A broadcast taken in this cycle already counts, so no idle frame starts ahead of it.
+  assign busy = bc_take || fetch_seq != next_seq || read_pending || queue_count != '0;
 
-  // A late copy of a frame already acknowledged does not move the last number sent back.
-  logic popped_in_window;
+  // An ACK can overtake the refetch after a rewind. Frames it covers are not built again.
   logic fetch_behind;
-  assign popped_in_window = sbf_popped_seq - acked - SEQ_W'(1) < outstanding;
   assign fetch_behind = fetch_seq - acked - SEQ_W'(1) < acked_next - acked;
 
   // SEQUENTIAL
@@ -162,7 +149,6 @@ module sdl_rtx_bcast
       next_seq <= '0;
       acked <= SEQ_LAST_INIT;
       fetch_seq <= '0;
-      last_sent <= SEQ_LAST_INIT;
       waited <= '0;
       read_pending <= 1'b0;
       read_seq <= '0;
@@ -172,7 +158,6 @@ module sdl_rtx_bcast
       next_seq <= '0;
       acked <= SEQ_LAST_INIT;
       fetch_seq <= '0;
-      last_sent <= SEQ_LAST_INIT;
       waited <= '0;
       read_pending <= 1'b0;
       queue_wr <= '0;
@@ -188,9 +173,6 @@ module sdl_rtx_bcast
 
       // consume
       queue_rd <= queue_rd + BQ_PTR_W'(bw_pop);
-      if (sbf_popped && popped_in_window) begin
-        last_sent <= sbf_popped_seq;
-      end
 
       if (rewind) begin
         // Every frame still in the window is resent, so all of them go out delayed.

@@ -89,7 +89,7 @@ module sdl_rtx_frame
     input  logic      [BQ_PTR_W-1:0] bw_count,
     input  logic      [         1:0] bw_phase,
     output logic      [         1:0] bw_pop,
-    input  logic      [   SEQ_W-1:0] b_last_sent,
+    input  logic      [   SEQ_W-1:0] b_last_taken,
     input  logic                     b_busy,
     input  logic                     b_wait_full,
     input  logic      [   SEQ_W-1:0] b_outstanding,
@@ -98,8 +98,6 @@ module sdl_rtx_frame
 );
 
   localparam int unsigned BF_WORDS = 4;
-  localparam int unsigned GAP_W = 7;  // counts up to FULL_REPEAT
-  localparam logic [GAP_W-1:0] GAP_MAX = GAP_W'(FULL_REPEAT);
   localparam int unsigned SLOT_W_LOCAL = 2;  // 0 to DP words
   localparam int unsigned FREE_W = LEN_W + 5;
   localparam int unsigned DP_SHIFT = $clog2(DP);
@@ -165,19 +163,11 @@ module sdl_rtx_frame
   assign abort = nack_act || mask_change;
 
   // OUTPUT STAGE
-  // Two beats deep, so every choice below depends on registered state and not on tx_ready.
-  sdl_word_t [DP-1:0] out_words[2];
-  logic [DP-1:0] out_valid[2];
-  logic out_rd;
-  logic [1:0] out_count;
-  logic out_pop;
+  logic out_room;
   logic load_en;
   logic load;
 
-  assign tx_words = out_words[out_rd];
-  assign tx_valid = out_count != 2'd0 ? out_valid[out_rd] : '0;
-  assign out_pop  = tx_ready && out_count != 2'd0;
-  assign load_en  = out_count != 2'd2 && link_up && !abort && !dll_reset;
+  assign load_en = out_room && link_up && !abort && !dll_reset;
 
   // CANDIDATE FRAME
   // The start word of the next frame, chosen in order: ALIGN after an abort, resends, FCT,
@@ -247,7 +237,7 @@ module sdl_rtx_frame
     end else if (!b_busy) begin
       cand_valid = 1'b1;
       cand.kind = FK_SIF;
-      sif = '{zero: 1'b0, last_b: b_last_sent, pol: pol, last_d: d_next - SEQ_W'(1)};
+      sif = '{zero: 1'b0, last_b: b_last_taken, pol: pol, last_d: d_next - SEQ_W'(1)};
       cand.crc = crc16_bits16(CRC16_INIT, sif);
       cand_word = cw_word(CW_SIF, sif);
     end
@@ -351,10 +341,10 @@ module sdl_rtx_frame
   // between data frame words, because one of the new polarity nested in an FCT or idle frame
   // of the old polarity would end the far end's retry wait before that frame closes. After a
   // NACK the ALIGN word goes first, so broadcast resends follow it.
-  logic      [       GAP_W-1:0] ack_gap;
-  logic      [       GAP_W-1:0] nack_gap;
-  logic      [       GAP_W-1:0] full_gap;
-  logic                         ack_last_b;  // last ACK word was for space B
+  logic                         nack_due;
+  logic                         ack_due;
+  logic                         full_due;
+  logic                         ack_last_b;
   logic                         full_cond;
   logic                         nack_sel;
   logic                         ack_d_sel;
@@ -366,13 +356,20 @@ module sdl_rtx_frame
   logic      [SLOT_W_LOCAL-1:0] n_total;
   sdl_word_t [          DP-1:0] beat_words;
   logic      [          DP-1:0] beat_valid;
-  sdl_word_t                    single_word                                  [3];
+  sdl_word_t                    single_word  [3];
   logic      [SLOT_W_LOCAL-1:0] nack_pos;
   logic      [SLOT_W_LOCAL-1:0] ack_pos;
   logic      [SLOT_W_LOCAL-1:0] full_pos;
 
+  // FULL also goes out while we idle with frames unacknowledged, so a lost trailing ACK is
+  // answered again and the frames are released.
+  logic                         idle_unacked;
+  assign idle_unacked = (cur.phase == PH_NONE || cur.kind == FK_SIF) && !align_pending
+      && !rs_active && !fct_req.valid && !grant.valid && !b_busy
+      && (d_outstanding != '0 || b_outstanding != '0);
+
   assign full_cond = (grant.valid && (d_full || !grant_fits)) || (fct_req.valid && d_full)
-      || b_wait_full
+      || b_wait_full || idle_unacked
       || ((32'(free_entries) << DP_SHIFT) < MAX_FRAME_WORDS && d_outstanding != '0);
 
   always_comb begin
@@ -381,10 +378,13 @@ module sdl_rtx_frame
     int unsigned             m_avail;
     logic                    b_start_ok;
     logic                    at_bcast_boundary;
+    logic                    single_ok;
     logic        [IDX_W-1:0] b_index;
     logic        [IDX_W-1:0] m_index;
     slots = DP;
     at_bcast_boundary = bw_phase == 2'd0;
+    // Single words wait while the ALIGN word of a NACK is due, so the resend starts sooner.
+    single_ok = load_en && at_bcast_boundary && !align_pending;
     nack_sel = 1'b0;
     ack_d_sel = 1'b0;
     ack_b_sel = 1'b0;
@@ -397,15 +397,13 @@ module sdl_rtx_frame
     full_pos = '0;
 
     // single words
-    if (load_en && at_bcast_boundary && ack_req.nack_pending
-        && nack_gap >= GAP_W'(NACK_SPACING)) begin
+    if (single_ok && ack_req.nack_pending && nack_due) begin
       nack_sel = 1'b1;
       nack_pos = SLOT_W_LOCAL'(DP - slots);
       single_word[0] = cw_word_crc8(CW_NACK, {ack_req.nack_pol, ack_req.nack_last_d});
       slots = slots - 1;
     end
-    if (load_en && at_bcast_boundary && slots != 0 && ack_gap >= GAP_W'(ACK_SPACING)
-        && (ack_req.d_pending || ack_req.b_pending)) begin
+    if (single_ok && slots != 0 && ack_due && (ack_req.d_pending || ack_req.b_pending)) begin
       if (ack_req.b_pending && (!ack_req.d_pending || !ack_last_b)) begin
         ack_b_sel = 1'b1;
         single_word[1] = cw_word_crc8(CW_ACK, {1'b1, ack_req.b_seq});
@@ -416,7 +414,7 @@ module sdl_rtx_frame
       ack_pos = SLOT_W_LOCAL'(DP - slots);
       slots   = slots - 1;
     end
-    if (load_en && at_bcast_boundary && slots != 0 && full_cond && full_gap >= GAP_MAX) begin
+    if (single_ok && slots != 0 && full_cond && full_due) begin
       full_sel = 1'b1;
       full_pos = SLOT_W_LOCAL'(DP - slots);
       single_word[2] = cw_word_crc8(CW_FULL, 8'h00);
@@ -656,71 +654,35 @@ module sdl_rtx_frame
     end
   end
 
-  // SEQUENTIAL, OUTPUT STAGE AND SPACING
-  logic out_wr_index;
-  assign out_wr_index = out_rd ^ (out_count != 2'd0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_rd <= 1'b0;
-      out_count <= '0;
-      out_valid[0] <= '0;
-      out_valid[1] <= '0;
-      ack_gap <= GAP_MAX;
-      nack_gap <= GAP_MAX;
-      full_gap <= GAP_MAX;
-      ack_last_b <= 1'b0;
-    end else if (dll_reset || mask_change) begin
-      out_rd <= 1'b0;
-      out_count <= '0;
-      // Words dropped by the lane switch shorten the gaps seen at the far end, so restart
-      // them.
-      ack_gap <= '0;
-      full_gap <= '0;
-      if (dll_reset) begin
-        ack_gap  <= GAP_MAX;
-        nack_gap <= GAP_MAX;
-        full_gap <= GAP_MAX;
-      end
-    end else begin
-      out_count <= out_count + 2'(load) - 2'(out_pop);
-      if (out_pop) begin
-        out_rd <= !out_rd;
-      end
-      // Words in flight are lost while the link is down, as at a mask change.
-      if (!link_up) begin
-        ack_gap  <= '0;
-        full_gap <= '0;
-      end
-      if (load) begin
-        out_valid[out_wr_index] <= beat_valid;
-        ack_gap <= gap_after(ack_gap, ack_d_sel || ack_b_sel, ack_pos, n_total);
-        nack_gap <= gap_after(nack_gap, nack_sel, nack_pos, n_total);
-        full_gap <= gap_after(full_gap, full_sel, full_pos, n_total);
-        if (ack_d_sel || ack_b_sel) begin
-          ack_last_b <= ack_b_sel;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load) begin
-      out_words[out_wr_index] <= beat_words;
-    end
-  end
-
-  // words after the chosen one in this beat, or the old count plus the beat, saturated
-  function automatic logic [GAP_W-1:0] gap_after(input logic [GAP_W-1:0] gap, input logic sel,
-                                                 input logic [SLOT_W_LOCAL-1:0] pos,
-                                                 input logic [SLOT_W_LOCAL-1:0] total);
-    logic [GAP_W:0] sum;
-    if (sel) begin
-      return GAP_W'(total) - GAP_W'(pos) - GAP_W'(1);
-    end
-    sum = (GAP_W + 1)'(gap) + (GAP_W + 1)'(total);
-    return sum >= (GAP_W + 1)'(GAP_MAX) ? GAP_MAX : sum[GAP_W-1:0];
-  endfunction
+  // OUTPUT STAGE AND SPACING
+  sdl_rtx_out #(
+      .CFG(CFG)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tx_words(tx_words),
+      .tx_valid(tx_valid),
+      .tx_ready(tx_ready),
+      .mask_change(mask_change),
+      .link_up(link_up),
+      .dll_reset(dll_reset),
+      .load(load),
+      .beat_words(beat_words),
+      .beat_valid(beat_valid),
+      .beat_total(n_total),
+      .room(out_room),
+      .nack_sel(nack_sel),
+      .nack_pos(nack_pos),
+      .ack_sel(ack_d_sel || ack_b_sel),
+      .ack_b_sel(ack_b_sel),
+      .ack_pos(ack_pos),
+      .full_sel(full_sel),
+      .full_pos(full_pos),
+      .nack_due(nack_due),
+      .ack_due(ack_due),
+      .full_due(full_due),
+      .ack_last_b(ack_last_b)
+  );
 
   // EVENTS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -751,20 +713,6 @@ module sdl_rtx_frame
       txb_take != '0 |-> txb_avail[IDX_W'(txb_take-2'd1)])
   else $error("sdl_rtx_frame: words taken beyond those available");
 
-  a_tx_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((tx_valid + {{(DP - 1) {1'b0}}, 1'b1}) & tx_valid) == '0)
-  else $error("sdl_rtx_frame: tx_valid not contiguous from word 0");
-
-  a_tx_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tx_valid != '0 && !tx_ready && !mask_change && !dll_reset |=> $stable(
-      tx_words
-  ) && $stable(
-      tx_valid
-  ))
-  else $error("sdl_rtx_frame: offered beat changed before it was taken");
-
   a_d_window :
   assert property (@(posedge clk) disable iff (!rst_n) d_outstanding <= SEQ_W'(D_WINDOW))
   else $error("sdl_rtx_frame: D window exceeded");
@@ -783,9 +731,16 @@ module sdl_rtx_frame
       cur.kind != FK_DATA && cur.phase == PH_END && bw_phase == 2'd0 |-> bw_pop == '0)
   else $error("sdl_rtx_frame: broadcast frame started inside an FCT or idle frame");
 
-  a_out_count :
-  assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2)
-  else $error("sdl_rtx_frame: output stage overflow");
+  a_sif_after_bcast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load && start_taken && cand.kind == FK_SIF |-> !b_busy)
+  else $error("sdl_rtx_frame: idle frame started with a broadcast still to send");
+
+  a_align_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      align_pending |-> !ack_sent.nack && !ack_sent.ack_d && !ack_sent.ack_b && !full_sel)
+  else $error("sdl_rtx_frame: single word loaded ahead of the ALIGN word");
+
 `endif
 
 endmodule

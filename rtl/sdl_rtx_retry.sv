@@ -308,6 +308,11 @@ module sdl_rtx_retry
   logic    [FQ_PTR_W-1:0] fq_fetch;  // record whose words are fetched next
   logic    [FQ_PTR_W-1:0] fq_count;
 
+  // An ACK during a resend moves the descriptor cursor past the frames it releases. Frames
+  // already queued are still sent and dropped at the far end as duplicates.
+  logic                   desc_behind;
+  assign desc_behind = read_seq - acked - SEQ_W'(1) < acked_next - acked;
+
   assign fq_count = fq_wr - fq_rd;
   assign desc_re = !flush && !rewind && read_seq != d_next
       && 32'(fq_count) + (desc_pending ? 1 : 0) < FQ_DEPTH;
@@ -424,8 +429,12 @@ module sdl_rtx_retry
         desc_pending <= desc_re;
         if (alloc_valid) begin
           read_seq <= alloc_seq + SEQ_W'(1);
+        end else if (desc_behind) begin
+          read_seq <= acked_next + SEQ_W'(1);
         end else if (desc_re) begin
           read_seq <= read_seq + SEQ_W'(1);
+        end
+        if (desc_re) begin
           desc_seq <= read_seq;
         end
         if (desc_pending) begin
@@ -530,6 +539,12 @@ module sdl_rtx_retry
   a_pop_frame :
   assert property (@(posedge clk) disable iff (!rst_n) rs_frame_pop |-> rs_frame_valid)
   else $error("sdl_rtx_retry: resend frame popped while none offered");
+
+  // A descriptor is read only for a frame still held.
+  a_desc_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_re |-> (read_seq - acked - SEQ_W'(1)) < outstanding)
+  else $error("sdl_rtx_retry: descriptor fetch outside the window");
 
   a_alloc_order :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> alloc_seq == d_next)
