@@ -236,8 +236,8 @@ Frames
      - never nested
    * - broadcast
      - SBF, 2 payload words (8 bytes), END
-     - may be placed between any two words of a data frame, but never between SIF and its
-       END
+     - sent between frames or between two words of a data frame, never inside an FCT or
+       idle frame; accepted between any two words
    * - flow-control token (FCT)
      - SFCT, END
      - never nested
@@ -246,7 +246,9 @@ Frames
      - never nested
 
 ACK, NACK, FULL, IDLE and ALIGN words can appear between any two words, also inside a
-frame, and a frame's CRC and word count skip them. Frames and packets are independent, so
+frame, and a frame's CRC and word count skip them. The transmitter keeps broadcast frames
+out of FCT and idle frames because a new-polarity broadcast inside an old-polarity FCT
+would end the far end's retry wait before the FCT closes. Frames and packets are independent, so
 a data frame can end one packet and start the next.
 
 The CRC-16 is x^16 + x^12 + x^5 + 1 (``1021``), starting from all ones, fed most
@@ -297,12 +299,15 @@ The retry layer recovers any error without timeouts.
   buffer, its retry buffer space and sequence number are reclaimed, and its credit is
   refunded. Broadcast and FCT frames are short and are never aborted.
 - FULL is sent when something waits for a retry buffer, when the data retry buffer has
-  less free space than a waiting frame needs, or when a window is full, and is repeated
-  every 64 words while that lasts. A receiver answers FULL with an ACK for each space at
+  less free space than a waiting frame needs, when a window is full, or when frames are
+  unacknowledged and nothing else is ready to send, and is repeated every 64 words while
+  that lasts. The last condition was found by the retry model: a lost trailing ACK on an
+  otherwise idle link would hold its frames forever. A receiver answers FULL with an ACK for each space at
   the next allowed point.
-- When nothing else is ready the transmitter sends idle frames. A receiver whose last
-  accepted number differs from the idle frame's last sent number, in the current polarity,
-  has lost a trailing frame and treats it as a sequence error.
+- When nothing else is ready the transmitter sends idle frames, which carry the next D
+  and B numbers minus one. A receiver whose last accepted number differs from the idle
+  frame's number, in the current polarity, has lost a trailing frame and treats it as a
+  sequence error.
 - A broadcast is acknowledged only when it has left the receive broadcast FIFO, which is
   as deep as the B window, so a broadcast is never dropped at the receiver and a slow
   broadcast sink holds back the far port instead.
