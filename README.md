@@ -55,4 +55,15 @@ for `make model`.
 
 ## Measured results
 
-No target has been measured yet. `doc/known_issues.rst` lists what is missing.
+| Figure | Large build | Small build | Measured by |
+|---|---|---|---|
+| Standard cells after synthesis | 261,480 | 77,114 | `make synth` |
+| Memory macros | 89 | 19 | `make synth` |
+| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1623 ps | +1844 ps | `make synth` |
+| Worst setup slack on `rx_clk`, same conditions | +2006 ps | +2110 ps | `make synth` |
+| Top-level tests passing | 17 of 18 | 18 of 18 | `make test-large`, `make test-top` |
+
+The large build's synthesis figures come from a run made before the last changes to
+`sdl_rtx` (see `doc/implementation.rst`). The four requirement targets (latency, retry,
+broadcast and slot start, share) are not measured yet. `doc/known_issues.rst` lists them,
+the failing tests and what is not yet built or tested.
