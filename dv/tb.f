@@ -1,3 +1,4 @@
++incdir+tests
 tb/sdl_tb_pkg.sv
 tb/sdl_tb_cable.sv
 tb/sdl_tb_axis_source.sv
