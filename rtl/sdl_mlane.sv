@@ -88,6 +88,7 @@ module sdl_mlane
       .tx_words    (tx_words),
       .tx_valid    (tx_valid),
       .tx_ready    (tx_ready),
+      .lane_active (lane_active),
       .tx_mask     (tx_mask),
       .tx_mask_next(tx_mask_next),
       .mask_update (mask_update),

@@ -115,6 +115,10 @@ module sdl_mlane_link
   ))
   else $error("sdl_mlane_link: link event outside a link-up");
 
+  a_fresh_clears_on_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(dll_fresh) |-> $past(frame_accepted))
+  else $error("sdl_mlane_link: DLL-fresh flag cleared without an accepted frame");
+
   a_blocked_out :
   assert property (@(posedge clk) disable iff (!rst_n) (tx_mask & blocked) == '0)
   else $error("sdl_mlane_link: blocked lane in the transmit mask");

@@ -48,19 +48,25 @@ module sdl_mlane_rx
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
+  // An ALIGN with an empty mask is never sent, so one that passes its CRC-8 is a damaged
+  // word and is classed like an ALIGN with a bad CRC-8.
   function automatic entry_t classify(input sdl_word_t word, input logic code_err);
     entry_t entry;
     logic comma_first;
     logic known;
     logic align_char;
     sdl_cw_e kind;
+    /* verilator lint_off UNUSEDSIGNAL */
+    sdl_align_param_t param;
+    /* verilator lint_on UNUSEDSIGNAL */
     comma_first = word.k[0] && word.data[7:0] == K28_7;
     known = is_cw(word);
     kind = cw_of(word.data);
+    param = sdl_align_param_t'(cw_param(word.data));
     align_char = !word.k[1] && word.data[15:8] == CW_CHAR_ALIGN;
     entry.word = word;
     entry.align_type = known && kind == CW_ALIGN;
-    entry.align_good = entry.align_type && !code_err && cw_crc8_ok(word.data);
+    entry.align_good = entry.align_type && !code_err && cw_crc8_ok(word.data) && param.mask != '0;
     entry.err = code_err || (comma_first && !known);
     entry.hold = align_char || entry.err;
     entry.drop = !entry.err && known &&
@@ -398,6 +404,10 @@ module sdl_mlane_rx
   a_valid_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) ((rx_valid + 1'b1) & rx_valid) == '0)
   else $error("sdl_mlane_rx: rx_valid not contiguous");
+
+  a_mask_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) far_mask_valid |-> far_mask != '0)
+  else $error("sdl_mlane_rx: empty receive mask adopted");
 
   a_lane_timer :
   assert property (@(posedge clk) disable iff (!rst_n) (lane_timer[0] <= HOLD_MAX))

@@ -11,6 +11,7 @@ module sdl_mlane_tx
     input  sdl_word_t [DP-1:0] tx_words,
     input  logic      [DP-1:0] tx_valid,
     output logic               tx_ready,
+    input  logic      [NL-1:0] lane_active,
     input  logic      [NL-1:0] tx_mask,
     input  logic      [NL-1:0] tx_mask_next,
     input  logic               mask_update,
@@ -30,6 +31,7 @@ module sdl_mlane_tx
 
   typedef enum logic [2:0] {
     COL_DATA,
+    COL_IDLE,
     COL_CC,
     COL_ALIGN_ABORT,
     COL_ALIGN_PERIODIC,
@@ -115,6 +117,8 @@ module sdl_mlane_tx
   logic [ALIGN_COUNT_W-1:0] align_count;
   logic cc_due;
   logic align_due;
+  logic [NL-1:0] column_mask;
+  logic mask_empty;
   column_e column;
   // Only some parameter fields are read; cw_word_crc8 fills in the CRC.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -128,14 +132,19 @@ module sdl_mlane_tx
   assign cc_due       = cc_count >= CC_DUE;
   assign align_due    = align_count >= ALIGN_DUE;
   assign stream_param = sdl_align_param_t'(cw_param(cand_word[0].data));
+  assign column_mask  = mask_update ? tx_mask_next : tx_mask;
+  assign mask_empty   = column_mask == '0;
 
   // The CC column goes ahead of a pending abort ALIGN, so CC spacing stays under the 512
-  // columns the far elastic buffer allows.
+  // columns the far elastic buffer allows. The far end rejects an ALIGN with an empty
+  // mask, so an empty mask sends IDLE columns and the next link-up sends the abort ALIGN.
   always_comb begin
     if (mask_update) begin
-      column = COL_ALIGN_ABORT;
+      column = mask_empty ? COL_IDLE : COL_ALIGN_ABORT;
     end else if (cc_due) begin
       column = COL_CC;
+    end else if (mask_empty) begin
+      column = COL_IDLE;
     end else if (abort_pending) begin
       column = COL_ALIGN_ABORT;
     end else if (align_due) begin
@@ -149,7 +158,7 @@ module sdl_mlane_tx
 
   always_comb begin
     align_param      = '0;
-    align_param.mask = MAX_LANES'(mask_update ? tx_mask_next : tx_mask);
+    align_param.mask = MAX_LANES'(column_mask);
     case (column)
       COL_ALIGN_ABORT:  align_param.abort_frame = 1'b1;
       COL_ALIGN_STREAM: align_param.abort_frame = stream_param.abort_frame;
@@ -172,15 +181,38 @@ module sdl_mlane_tx
   always_comb begin
     for (int l = 0; l < NL; l++) begin
       case (column)
-        COL_CC:  column_word[l] = CC_WORD;
+        COL_IDLE: column_word[l] = IDLE_WORD;
+        COL_CC:   column_word[l] = CC_WORD;
         COL_DATA: begin
           column_word[l] = IDLE_WORD;
           if (tx_mask[l] && slot[l] < data_take) begin
             column_word[l] = cand_word[slot[l]];
           end
         end
-        default: column_word[l] = align_word;
+        default:  column_word[l] = align_word;
       endcase
+    end
+  end
+
+  // RECALL
+  // A lane that leaves Active sends its own words from the next strobe, so a column chosen
+  // before it left would reach the far end without that lane's word. The column still
+  // waiting for its strobe is replaced by the abort ALIGN of the new mask instead (IDLE if
+  // the mask is now empty). Its words are dropped with the queue. A CC column is kept,
+  // because it is no part of the stripe.
+  logic [NL-1:0] leaving;
+  logic flight_cc;
+  logic recall;
+  sdl_word_t recall_word;
+  sdl_word_t [NL-1:0] column_q;
+
+  assign leaving     = tx_mask & ~lane_active;
+  assign recall      = tx_strobe && mask_update && leaving != '0 && !flight_cc;
+  assign recall_word = mask_empty ? IDLE_WORD : align_word;
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      lane_tx_word[l] = recall ? recall_word : column_q[l];
     end
   end
 
@@ -210,14 +242,16 @@ module sdl_mlane_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_strobe     <= 1'b0;
-      lane_tx_word  <= {NL{IDLE_WORD}};
+      column_q      <= {NL{IDLE_WORD}};
+      flight_cc     <= 1'b0;
       abort_pending <= 1'b0;
       cc_count      <= '0;
       align_count   <= '0;
     end else begin
       tx_strobe <= !tx_strobe;
       if (build) begin
-        lane_tx_word <= column_word;
+        column_q  <= column_word;
+        flight_cc <= column == COL_CC;
         // Both counters stop at their due value, because a column that is due can be
         // held back one column by a higher priority one.
         if (column == COL_CC) begin
@@ -225,17 +259,20 @@ module sdl_mlane_tx
         end else if (!cc_due) begin
           cc_count <= cc_count + 1'b1;
         end
-        if (column == COL_CC || column == COL_DATA) begin
+        if (column inside {COL_CC, COL_DATA, COL_IDLE}) begin
           if (!align_due) begin
             align_count <= align_count + 1'b1;
           end
         end else begin
           align_count <= '0;
         end
+      end else if (recall && !mask_empty) begin
+        align_count <= '0;
       end
+
       if (mask_update && !build) begin
-        abort_pending <= 1'b1;
-      end else if (build && column == COL_ALIGN_ABORT) begin
+        abort_pending <= !mask_empty && !recall;
+      end else if (build && (mask_update || column == COL_ALIGN_ABORT)) begin
         abort_pending <= 1'b0;
       end
     end
@@ -268,6 +305,33 @@ module sdl_mlane_tx
   a_no_ready_on_change :
   assert property (@(posedge clk) disable iff (!rst_n) mask_update |=> !tx_ready)
   else $error("sdl_mlane_tx: tx_ready high in the mask change cycle");
+
+  a_no_empty_align :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_strobe && is_cw(
+      lane_tx_word[0]
+  ) && cw_of(
+      lane_tx_word[0].data
+  ) == CW_ALIGN |-> lane_tx_word[0].data[16+:NL] != '0)
+  else $error("sdl_mlane_tx: ALIGN column with an empty mask");
+
+  // Every lane of the mask a data column was built for takes its word at the strobe.
+  logic [NL-1:0] flight_mask;
+  logic flight_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_mask <= '0;
+      flight_data <= 1'b0;
+    end else if (build) begin
+      flight_mask <= tx_mask;
+      flight_data <= column == COL_DATA && data_take != '0;
+    end
+  end
+
+  a_stripe_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_strobe && flight_data && !recall |-> (flight_mask & ~lane_active) == '0)
+  else $error("sdl_mlane_tx: data column sent while a lane of its mask left Active");
 
   a_cc_next :
   assert property (@(posedge clk) disable iff (!rst_n)

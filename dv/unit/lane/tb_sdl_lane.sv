@@ -84,8 +84,13 @@ module tb_sdl_lane;
   tb_lane_bucket bucket = new();
   bit far_on = 1'b0;
 
+  // A stuck PHY sends one constant pattern with rx_clk running and rx_los low.
+  bit far_stuck = 1'b0;
+  logic [19:0] stuck_data = '0;
+
   always @(posedge rx_clk) begin
-    if (far_on) phy_rx_data <= far_tx.next_cycle();
+    if (far_stuck) phy_rx_data <= stuck_data;
+    else if (far_on) phy_rx_data <= far_tx.next_cycle();
     else phy_rx_data <= '0;
   end
 
@@ -855,6 +860,83 @@ module tb_sdl_lane;
     $display("error run: the lane left Active after about %0d error words", run_words);
   endtask
 
+  // A clocked receiver that sees only zeros delivers nothing but error words, and the run
+  // rule alone must overflow the bucket.
+  task automatic t_bucket_stuck();
+    int unsigned los0;
+    test_name = "bucket stuck receiver";
+    bring_up("bring-up before the stuck receiver");
+    armed = 1'b0;
+    overflow_cycle = -1;
+    ev_overflow_seen = 1'b0;
+    active_exit = LS_COLD_RESET;
+    los0 = far_rx_los;
+    stuck_data = '0;
+    far_stuck = 1'b1;
+    expect_overflow("stuck receiver", 2000, los0);
+    far_stuck = 1'b0;
+  endtask
+
+  // Constant data in the handshake. Started ignores the no-signal count, and a lane that
+  // has locked turns zeros into error words, so the count never runs out in the later
+  // states either. Only the initialization timeout ends the handshake.
+  task automatic t_constant_handshake();
+    longint unsigned started_cycle;
+    int unsigned timeout = 600;
+    test_name = "constant data in the handshake";
+    ctrl.init_timeout = 16'(timeout);
+
+    // zeros in Started
+    far_set(R_OFF);
+    wait_state(LS_CLEAR_LINE, 4000, "ClearLine before constant zeros in Started");
+    wait_state(LS_STARTED, 1100, "Started for constant zeros");
+    started_cycle = cycle;
+    stuck_data = '0;
+    far_stuck = 1'b1;
+    phy_rx_los = 1'b0;
+    wait_state(LS_CLEAR_LINE, timeout + 10, "constant zeros in Started");
+    check(cycle - started_cycle == longint'(timeout) + 1, $sformatf(
+          "Started with constant zeros lasted %0d cycles, init_timeout %0d",
+          cycle - started_cycle,
+          timeout
+          ));
+    far_stuck = 1'b0;
+
+    // zeros in Connecting, with the far end held at INIT1 so the lane waits there
+    far_set(R_INIT1);
+    responder = R_ACTIVE;
+    wait_state(LS_STARTED, 1100, "Started for constant zeros in Connecting");
+    started_cycle = cycle;
+    wait_state(LS_CONNECTING, 4000, "Connecting for constant zeros");
+    far_stuck = 1'b1;
+    wait_state(LS_CLEAR_LINE, timeout + 10, "constant zeros in Connecting");
+    check(cycle - started_cycle == longint'(timeout) + 1, $sformatf(
+          "handshake with constant zeros in Connecting lasted %0d cycles, init_timeout %0d",
+          cycle - started_cycle,
+          timeout
+          ));
+    far_stuck = 1'b0;
+
+    // a comma pattern in Connecting
+    far_set(R_INIT1);
+    responder = R_ACTIVE;
+    wait_state(LS_STARTED, 1100, "Started for the comma pattern");
+    started_cycle = cycle;
+    wait_state(LS_CONNECTING, 4000, "Connecting for the comma pattern");
+    stuck_data = {10'b1010101010, sdl_lane_pkg::K28_7_SYMBOL};
+    far_stuck  = 1'b1;
+    wait_state(LS_CLEAR_LINE, timeout + 10, "comma pattern in Connecting");
+    check(cycle - started_cycle == longint'(timeout) + 1, $sformatf(
+          "handshake with a constant comma pattern lasted %0d cycles, init_timeout %0d",
+          cycle - started_cycle,
+          timeout
+          ));
+    far_stuck = 1'b0;
+    ctrl.init_timeout = 16'd8192;
+    far_set(R_OFF);
+    wait_state(LS_CLEAR_LINE, 4000, "ClearLine after the constant data tests");
+  endtask
+
   task automatic t_los();
     int unsigned los0;
     test_name = "loss of signal";
@@ -1058,6 +1140,7 @@ module tb_sdl_lane;
     wait_sync("before isolated errors");
     t_bucket_isolated();
     t_bucket_run();
+    t_bucket_stuck();
     t_los();
     t_standby();
     t_autostart();
@@ -1065,6 +1148,7 @@ module tb_sdl_lane;
     t_polarity();
     t_lock_offsets();
     t_timeout();
+    t_constant_handshake();
     t_rx_reset();
     bring_up("bring-up before elastic buffer");
     t_ppm(100, 60000);
