@@ -373,7 +373,10 @@ Initialization timer
    The timer is cleared in every state outside Started, InvertRxPolarity, Connecting and
    Connected, and counts cycles in those four states without restarting between them. It
    expires when it reaches ``ctrl.init_timeout``, so a lane that stays in these states
-   leaves them ``init_timeout + 1`` cycles after entering Started.
+   leaves them ``init_timeout + 1`` cycles after entering Started. A PHY that delivers
+   constant data with ``rx_clk`` running is ended only by this timer. Started does not
+   act on no signal, and a lane that has locked turns constant data into error words,
+   which keep the no-signal count from running out in the later states.
 
 Transitions are checked in the order listed for each state, and the first that holds is
 taken.

@@ -115,10 +115,11 @@ with one lane.
 The column is chosen in this order:
 
 #. an ALIGN column with ``abort_frame`` set and the new mask, when the transmit mask changes
-   at the end of this cycle;
+   at the end of this cycle, or an IDLE column if the new mask is empty;
 #. a CC column, when 499 columns have gone out since the last CC column;
+#. an IDLE column, while the transmit mask is empty;
 #. an ALIGN column with ``abort_frame`` set, when the mask changed in a cycle without a
-   column choice;
+   column choice and the column in flight was not recalled (see below);
 #. an ALIGN column with ``abort_frame`` clear, when 255 columns have gone out since the
    last ALIGN column of any kind;
 #. an ALIGN column with the ``abort_frame`` flag of the word, when the first word waiting
@@ -157,9 +158,23 @@ and ignores ``lane_tx_word``.
 When the transmit mask changes, the words in the queue and the beat taken in that cycle
 are dropped, the mask is switched, and the next column is the abort ALIGN with the new
 mask. ``mask_change`` is high in the first cycle with the new mask, and ``tx_ready`` is
-low in that cycle, so ``sdl_rtx`` can rewind before it offers the next beat. Words already
-on the lanes are not recalled. A change to an empty mask (link down) also sends the abort
-ALIGN, with mask 0.
+low in that cycle, so ``sdl_rtx`` can rewind before it offers the next beat. Words that
+the lanes have taken are not recalled.
+
+A lane that leaves Active sends its own words (LOS, STANDBY or nothing) from the next
+``tx_strobe``. If it leaves in the cycle between a column choice and the strobe that hands
+the column to the lanes, the other lanes would send their words of that column and the far
+end would see a frame with a hole in it. In that cycle, a change of the mask that drops a
+lane which has left Active therefore replaces the column on ``lane_tx_word`` by the abort
+ALIGN of the new mask (IDLE if the new mask is empty). Its words are dropped with the
+queue, and no abort ALIGN is left pending. A CC column in flight is kept, because it is no
+part of the stripe, and the abort ALIGN follows in the next column. The path from
+``lane_stat`` to ``lane_tx_word`` is therefore combinational in that cycle.
+
+A change to an empty mask (link down) sends no ALIGN, because the far end rejects an
+ALIGN with an empty mask. Lanes that are still Active carry IDLE and CC columns until the
+mask is not empty again, and the abort ALIGN of that change closes any frame that the
+outage cut short.
 
 Transmit mask and link state
 ----------------------------
@@ -205,7 +220,8 @@ opportunity.
    * - Class
      - Words
    * - good ALIGN
-     - ALIGN control word without a code error and with a good CRC-8
+     - ALIGN control word without a code error, with a good CRC-8 and a mask that is not
+       empty
    * - ALIGN
      - ALIGN control word, good or not
    * - hold
@@ -233,6 +249,11 @@ reference mask. A column is complete when the reference mask names only lanes be
 every lane it names is Active and holds a good ALIGN with the same mask and the same
 ``abort_frame``. Alignment and the receive mask are taken only from a complete column. In
 every other case the layer keeps the mask and alignment it has.
+
+An ALIGN word with an empty mask is invalid, because the transmitter never sends one. One
+that passes its CRC-8 is a damaged word and is classed like an ALIGN with a bad CRC-8. It
+is never adopted, and on a reading lane it leads to a bad column, a slip or a release, each
+with a stripe error. One damaged ALIGN word therefore cannot clear the receive mask.
 
 Each cycle takes exactly one of these actions, the first that applies:
 
@@ -358,7 +379,10 @@ that ``tx_ready`` is low with ``mask_change``, that the transmit mask names only
 were Active and no blocked lane, that ``link_up`` follows the mask, that ``dll_reset`` and
 ``link_restart`` come only at a link-up and never together, that at most one column action
 happens per cycle, that only FIFOs with a head word are popped, and that FIFO pointers and
-hold timers stay in range.
+hold timers stay in range. They also check that every lane of the mask a data column was
+built for is Active when the lanes take the column, that no ALIGN column carries an empty
+mask, that an empty receive mask is never adopted, and that the DLL-fresh flag clears only
+with ``frame_accepted``.
 
 Limits
 ------
@@ -371,5 +395,3 @@ Limits
 - A data word whose character 1 happens to equal the ALIGN type character is a hold word.
   That only matters in a column that also holds a good ALIGN, which is a misaligned column
   anyway.
-- A good ALIGN column with an empty mask is complete. It sets an empty receive mask and
-  drops every lane that the far end had named.
