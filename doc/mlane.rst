@@ -101,7 +101,8 @@ Transmit
 
 ``tx_strobe`` toggles every cycle. A column is chosen in each cycle in which
 ``tx_strobe`` is low and is on ``lane_tx_word`` in the next cycle, in which ``tx_strobe``
-is high and the lanes take it. It stays there for two cycles.
+is high and the lanes take it. It stays there for two cycles, unless it is recalled as
+described under the mask change below.
 
 Beats from ``sdl_rtx`` enter a gearbox queue of NL + 2 x DP words (8 in the large build, 3
 in the small build). A data column takes its words from the front of the queue and, behind
@@ -279,17 +280,35 @@ Each cycle takes exactly one of these actions, the first that applies:
      - pops all reading lanes together (alignment is kept) and sends one error word
    * - slip
      - some reading lanes hold a good ALIGN and the others do not hold, for less than 20
-       cycles, and every reading lane without a hold word has a head
+       cycles, every reading lane without a hold word has a head, and the release below
+       does not apply at once
      - pops the reading lanes without a hold word and sends one error word. This moves the
        late lanes up to the early ones.
    * - release
-     - as slip, but for 20 cycles
+     - as slip, but for 20 cycles, or at once when every reading lane without a hold word
+       is early or every reading lane with a hold word is late
      - pops the reading lanes with a hold word and sends one error word
    * - data
      - none of the above and every reading lane has a head
      - pops all reading lanes and destripes the column
 
-A new wait or slip starts its 20 cycles again. In a data column the lanes of the receive
+A new wait or slip starts its 20 cycles again.
+
+A lane is early when the data column popped just before took a possible ALIGN from it (a
+hold word whose character 1 is the ALIGN type character, or a K28.7 word with a code
+error) while another reading lane held an ordinary word. Such a lane has run one word
+ahead and its ALIGN was damaged. Slipping it would move it further ahead, so the release
+pops the ALIGN words of the other lanes instead, which brings them level with it.
+
+A lane is late when the bad column popped just before took an error word from it that
+was not an ALIGN. Such a lane has run one word behind and its word ahead of the ALIGN was
+damaged, so its ALIGN arrives alone after the bad column. Releasing that ALIGN brings the
+lane level with the others, where a slip would move the others further ahead.
+
+Both marks last until the next column action. The receive side testbench
+(``dv/unit/lane/tb_sdl_mlane_rx.sv``) runs an early and a late lane, alone and with each
+of these damaged words, and checks that every data column after the ALIGN column arrives
+whole and in order. In a data column the lanes of the receive
 mask are taken in ascending lane order. Fill words are removed. An error word or an ALIGN
 word in a data column is sent as an error word with the lane's word. Other words are sent
 unchanged. A data column in which a lane of the receive mask is not Active or is stalled
@@ -369,6 +388,15 @@ A CC or ALIGN column in front adds two cycles on the transmit side. Skew adds it
 length on the receive side, because columns wait for the last lane. Throughput is one
 column every two cycles, less one column in 256 for ALIGN and one in 500 for CC.
 
+With four lanes in the mask the transmit side takes a full beat of 2 words in every
+cycle. The gearbox queue then alternates between 0 and 2 words, and ``tx_ready`` drops
+only for a CC or ALIGN column (two cycles each) and in the cycle after a mask change. A
+CW_ALIGN word from ``sdl_rtx`` also ends the column before it, so up to three lanes of
+that column carry IDLE. With three, two or one lanes the transmit side takes 3, 2 or 1
+words every two cycles. The receive side pops a column as soon as every reading lane has
+a head, and its output queue drains DP words a cycle, so the only gaps in ``rx_valid`` are
+the removed fill, CC and ALIGN words.
+
 Assertions
 ----------
 
@@ -387,9 +415,13 @@ with ``frame_accepted``.
 Limits
 ------
 
-- Two faults close together can cost an ALIGN column, for example a lane that slipped and
-  a damaged word at its ALIGN. The lanes are then read at the old alignment until the next
-  complete column, which comes within 256 columns or with the next resend.
+- Two faults close together can still cost an ALIGN column. A late lane whose word two
+  ahead of its ALIGN is a damaged control word looks like an early lane with a damaged
+  ALIGN, so the column is released and the lane falls one more word behind. A slip of
+  more than one word combined with a damaged ALIGN is not resolved either. The lanes are
+  then read misaligned until the next complete column, which comes within 256 columns or
+  with the resend that the errors cause. The testbench checks the first case against the
+  ALIGN column after the next.
 - A column is never complete while the reference mask names a lane that is not Active
   here. The far end then learns of the loss from our own ALIGN columns and drops the lane.
 - A data word whose character 1 happens to equal the ALIGN type character is a hold word.

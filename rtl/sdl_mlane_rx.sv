@@ -41,6 +41,7 @@ module sdl_mlane_rx
     logic      align_good;  // ALIGN with a good CRC-8 and no code error
     logic      align_type;  // ALIGN control word, good or not
     logic      hold;        // may be a damaged ALIGN: ALIGN type character or an error
+    logic      align_like;  // ALIGN type character, or a damaged control word
     logic      drop;        // lane fill, removed
     logic      err;         // code error or damaged control word
     sdl_word_t word;
@@ -69,6 +70,7 @@ module sdl_mlane_rx
     entry.align_good = entry.align_type && !code_err && cw_crc8_ok(word.data) && param.mask != '0;
     entry.err = code_err || (comma_first && !known);
     entry.hold = align_char || entry.err;
+    entry.align_like = align_char || (comma_first && entry.err);
     entry.drop = !entry.err && known &&
         (kind == CW_IDLE || kind == CW_CC || kind == CW_INIT1 || kind == CW_INIT2 ||
          kind == CW_INIT3 || kind == CW_STANDBY || kind == CW_LOS);
@@ -115,7 +117,10 @@ module sdl_mlane_rx
   logic [NL-1:0] good;
   logic [NL-1:0] waiting;  // outside the receive mask, holding an ALIGN that names it
   logic [NL-1:0] hold_read;
+  logic [NL-1:0] like_read;
   logic [NL-1:0] align_read;
+  logic [NL-1:0] early;  // its possible ALIGN went out in the last data column
+  logic [NL-1:0] late;  // had an error word in the last bad column
   logic [NL-1:0] match;
   logic [NL-1:0] named_ok;
   logic [NL-1:0] joinable;
@@ -135,6 +140,7 @@ module sdl_mlane_rx
   logic all_hold;
   logic align_column;
   logic partial;
+  logic release_now;
   logic rest_ready;
   logic all_ready;
   logic space;
@@ -149,6 +155,7 @@ module sdl_mlane_rx
       good[l] = head_valid[l] && head[l].align_good && lane_active[l];
       waiting[l] = good[l] && !reading[l] && lane_param[l].mask[l];
       hold_read[l] = reading[l] && head_valid[l] && head[l].hold;
+      like_read[l] = reading[l] && head_valid[l] && head[l].align_like;
       align_read[l] = reading[l] && head_valid[l] && head[l].align_type;
       if (good[l] && reading[l]) begin
         ref_read_lane = LANE_SEL_W'(l);
@@ -174,6 +181,8 @@ module sdl_mlane_rx
     align_column = all_hold && (align_read != '0);
     partial = ((reading & good) != '0) && !all_hold;
     rest_ready = ((reading & ~hold_read & ~head_valid) == '0);
+    release_now = partial && rest_ready && (((reading & ~hold_read & ~early) == '0) ||
+                                            ((reading & hold_read & ~late) == '0));
     all_ready = ((reading & ~head_valid) == '0);
     space = int'(out_count) + OUT_SLOTS <= OUT_WORDS;
     stall = '0;
@@ -199,12 +208,19 @@ module sdl_mlane_rx
   logic do_data;
   logic group_waiting;
 
+  // A lane whose possible ALIGN went out as an error in the last data column, while other
+  // lanes held data, is early and its ALIGN was damaged. Slipping it would move it further
+  // ahead, so when only such lanes lack the ALIGN the column is released at once, which
+  // brings the other lanes level with it. Likewise a lane that had an error word in the
+  // last bad column and now holds the only ALIGN is late, and releasing its ALIGN brings
+  // it level with the others. Both need a head on every reading lane, because a lane that
+  // is only slower to deliver must not be taken for one that is out of step.
   always_comb begin
     do_consume = complete && space;
     do_wait = !complete && align_column && can_wait && group_timer < HOLD_MAX;
     do_bad = !complete && align_column && !do_wait && space;
-    do_slip = !complete && partial && group_timer < HOLD_MAX && rest_ready && space;
-    do_release = !complete && partial && group_timer >= HOLD_MAX && space;
+    do_slip = !complete && partial && !release_now && group_timer < HOLD_MAX && rest_ready && space;
+    do_release = !complete && partial && (group_timer >= HOLD_MAX || release_now) && space;
     do_data = !complete && !align_column && !partial && (reading != '0) && all_ready && space;
     group_waiting = !complete && (align_column || partial);
   end
@@ -336,6 +352,8 @@ module sdl_mlane_rx
     if (!rst_n) begin
       rx_mask          <= '0;
       stalled          <= '0;
+      early            <= '0;
+      late             <= '0;
       far_mask_valid   <= 1'b0;
       far_mask         <= '0;
       group_timer      <= '0;
@@ -348,6 +366,22 @@ module sdl_mlane_rx
       if (do_consume) begin
         rx_mask  <= ref_mask;
         far_mask <= ref_mask;
+      end
+
+      if (do_data) begin
+        early <= like_read & {NL{(reading & ~hold_read) != '0}};
+      end else if (do_consume || do_bad || do_slip || do_release) begin
+        early <= '0;
+      end else begin
+        early <= early & reading;
+      end
+
+      if (do_bad) begin
+        late <= hold_read & ~align_read;
+      end else if (do_consume || do_data || do_slip || do_release) begin
+        late <= '0;
+      end else begin
+        late <= late & reading;
       end
 
       // A stalled lane gives error words until the next ALIGN column sets the mask.

@@ -1,0 +1,1 @@
+tb_sdl_mlane_rx.sv
