@@ -1,4 +1,4 @@
-#!/bin/sh
+#!/usr/bin/env bash
 set -u
 
 if [ $# -lt 3 ]; then
@@ -11,6 +11,7 @@ list=$2
 log_dir=$3
 known=${4:-}
 time_limit=${TEST_TIME_LIMIT:-300}
+jobs=${TEST_JOBS:-$(nproc)}
 
 if [ ! -x "$sim" ]; then
   echo "simulator $sim not found" >&2
@@ -28,26 +29,20 @@ is_known() {
     '($1 == n && (NF == 1 || $2 == s)) { found = 1 } END { exit !found }'
 }
 
-passed=0
-failed=0
-unexpected=0
-
-while read -r name seed extra; do
-  case "$name" in
-    '' | \#*) continue ;;
-  esac
-  log="$log_dir/${name}_${seed}.log"
+# One test: its log, then one verdict line in a result file beside it.
+run_one() {
+  local name=$1 seed=$2 extra=$3
+  local log="$log_dir/${name}_${seed}.log"
+  local start status seconds verdict reason
   start=$(date +%s)
   # shellcheck disable=SC2086
   timeout "$time_limit" "$sim" +TEST="$name" +SEED="$seed" $extra > "$log" 2>&1 < /dev/null
   status=$?
   seconds=$(( $(date +%s) - start ))
   if [ $status -eq 0 ] && grep -q "^PASS $name seed $seed\$" "$log" && ! grep -q "^FAIL" "$log"; then
-    passed=$((passed + 1))
     verdict=PASS
     is_known "$name" "$seed" && verdict="PASS (listed as known failure)"
   else
-    failed=$((failed + 1))
     reason=$(grep -m1 -E "ERROR|^FAIL|%Error|Assertion" "$log" | cut -c1-150)
     [ $status -eq 124 ] && reason="time limit of $time_limit s"
     [ -z "$reason" ] && reason="exit status $status, no PASS line"
@@ -55,11 +50,49 @@ while read -r name seed extra; do
       verdict="FAIL (known): $reason"
     else
       verdict="FAIL: $reason"
-      unexpected=$((unexpected + 1))
     fi
   fi
-  printf '%-20s %6s %4ss  %s\n' "$name" "$seed" "$seconds" "$verdict"
+  printf '%-20s %6s %4ss  %s\n' "$name" "$seed" "$seconds" "$verdict" > "$log_dir/${name}_${seed}.result"
+  echo "$verdict" > "$log_dir/${name}_${seed}.verdict"
+}
+
+# RUN
+# Tests run side by side, and the verdicts are printed in list order.
+order=()
+while read -r name seed extra; do
+  case "$name" in
+    '' | \#*) continue ;;
+  esac
+  rm -f "$log_dir/${name}_${seed}.result" "$log_dir/${name}_${seed}.verdict"
+  order+=("${name}_${seed}")
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$name" "$seed" "$extra" &
 done < "$list"
+wait
+
+passed=0
+failed=0
+unexpected=0
+for test in "${order[@]}"; do
+  result="$log_dir/$test.result"
+  if [ ! -f "$result" ]; then
+    printf '%-27s FAIL: no result\n' "$test"
+    failed=$((failed + 1))
+    unexpected=$((unexpected + 1))
+    continue
+  fi
+  cat "$result"
+  case "$(cat "$log_dir/$test.verdict")" in
+    PASS*) passed=$((passed + 1)) ;;
+    "FAIL (known)"*) failed=$((failed + 1)) ;;
+    *)
+      failed=$((failed + 1))
+      unexpected=$((unexpected + 1))
+      ;;
+  esac
+done
 
 echo "$passed passed, $failed failed"
 [ $unexpected -eq 0 ]
