@@ -17,7 +17,7 @@ TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-initial unique --x-assign unique -O2 -j $(JOBS) \
             -CFLAGS -O1 -CFLAGS -fno-var-tracking-assignments
 
-.PHONY: all lint lint-table elab test tbs test-top test-large test-lane test-dll model clean
+.PHONY: all lint lint-table elab test tbs test-top test-large test-lane test-dll mutants mutants-ci model clean
 
 all: lint elab test
 
@@ -98,6 +98,17 @@ $(BUILD)/tb_dll_%/Vtb_sdl_dll: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/dll
 test-dll: $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll
 	bash dv/run_tests.sh $(BUILD)/tb_dll_small/Vtb_sdl_dll dv/unit/dll/dll.list $(BUILD)/tb_dll_small dv/unit/dll/known_fail.list
 	bash dv/run_tests.sh $(BUILD)/tb_dll_large/Vtb_sdl_dll dv/unit/dll/dll.list $(BUILD)/tb_dll_large dv/unit/dll/known_fail.list
+
+# MUTANTS
+# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of rtl/. CI runs
+# the share of the units whose own tests pass.
+MUTANT_CI_UNITS := lane rtx rrx
+
+mutants:
+	MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(TB_FLAGS)" bash dv/mutants/run.sh all
+
+mutants-ci:
+	MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(TB_FLAGS)" bash dv/mutants/run.sh $(MUTANT_CI_UNITS)
 
 # RETRY PROTOCOL MODELS (outside CI)
 MODELS := sdl_retry_msg sdl_retry_pipe

@@ -73,9 +73,9 @@ covered", no test exercises the case yet, and the case is also listed in
        frame leaves the VC port in 32 beats. Counted to the last beat the plan gave round
        trip + 33 + 68 to 70, against + 64.
      - requirement miss
-     - The budget runs to the last beat. NACK within 2 cycles of detection, resend within
-       3 cycles of NACK arrival, B resends nested and limited to 4, giving round trip +
-       33 + 55.
+     - The budget runs to the last beat. NACK within 3 cycles of the error word reaching
+       ``sdl_rrx`` (2 to the verdict, 1 to insert), resend within 3 cycles of NACK
+       arrival, B resends nested and limited to 4, giving round trip + 33 + 56.
      - not yet covered
    * - DR-8
      - Broadcasts arrive back to back. The second one's first word is written while the
