@@ -7,18 +7,21 @@ It numbers and protects every frame, keeps the three retry buffers, releases the
 cumulative ACKs and resends on NACK. The stream runs without gaps between frames as long as
 ``tx_ready`` is high and something is ready.
 
-The unit is built from five modules:
+The unit is built from six modules:
 
 - ``sdl_rtx`` wires the others together.
-- ``sdl_rtx_frame`` is the word scheduler. It chooses the next frame, builds start words,
-  END words and CRCs, places NACK, ACK, FULL and broadcast words, and owns the polarity,
-  the next D number and the allocation pointer of the data retry buffer.
+- ``sdl_rtx_frame`` is the frame scheduler. It chooses the next frame, builds start words,
+  END words and CRCs, decides when FULL is due, and owns the polarity, the next D number
+  and the allocation pointer of the data retry buffer.
+- ``sdl_rtx_beat`` fills each beat with NACK, ACK, FULL, broadcast and main-stream words.
 - ``sdl_rtx_out`` holds the two-beat output stage and counts the spacing of NACK, ACK and
   FULL words.
 - ``sdl_rtx_retry`` holds the data retry buffer, the D frame descriptors (which also serve
   as the FCT retry buffer), the cumulative release of space D and the resend fetch.
 - ``sdl_rtx_bcast`` holds the B window, the broadcast retry buffer and the broadcast frame
   builder.
+
+``sdl_rtx_pkg`` holds the types passed between them. The file list is ``rtl/rtx.f``.
 
 Ports
 -----

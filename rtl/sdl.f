@@ -19,9 +19,11 @@ sdl_mlane_link.sv
 sdl_mlane_tx.sv
 sdl_mlane_rx.sv
 sdl_mlane.sv
+sdl_rtx_pkg.sv
 sdl_rtx_bcast.sv
 sdl_rtx_retry.sv
 sdl_rtx_out.sv
+sdl_rtx_beat.sv
 sdl_rtx_frame.sv
 sdl_rtx.sv
 sdl_rrx_pkg.sv

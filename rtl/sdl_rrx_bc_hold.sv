@@ -92,17 +92,9 @@ module sdl_rrx_bc_hold
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_q      <= '0;
-      rd_q          <= '0;
-      bc_rx.valid   <= 1'b0;
-      bc_rx.delayed <= 1'b0;
-      bc_rx.channel <= '0;
+      {commit_q, rd_q, bc_rx.valid, bc_rx.delayed, bc_rx.channel} <= '0;
     end else if (dll_reset) begin
-      commit_q      <= '0;
-      rd_q          <= '0;
-      bc_rx.valid   <= 1'b0;
-      bc_rx.delayed <= 1'b0;
-      bc_rx.channel <= '0;
+      {commit_q, rd_q, bc_rx.valid, bc_rx.delayed, bc_rx.channel} <= '0;
     end else begin
       commit_q    <= commit_d;
       bc_rx.valid <= drain;

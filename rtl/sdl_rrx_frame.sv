@@ -14,110 +14,83 @@ module sdl_rrx_frame
     output sdl_rrx_end_t [DP-1:0] bc_end
 );
 
-  // OPEN FRAMES
-  sdl_rrx_frame_e        out_kind_q;
-  sdl_rrx_frame_e        out_kind_d;
-  logic           [15:0] out_param_q;
-  logic           [15:0] out_param_d;
-  logic           [15:0] out_crc_q;
-  logic           [15:0] out_crc_d;
-  logic                  out_bad_q;
-  logic                  out_bad_d;
-  logic           [15:0] bc_param_q;
-  logic           [15:0] bc_param_d;
-  logic           [15:0] bc_crc_q;
-  logic           [15:0] bc_crc_d;
-  logic                  bc_bad_q;
-  logic                  bc_bad_d;
+  localparam int unsigned OUTER = 0;
+  localparam int unsigned BCAST = 1;
 
-  logic           [15:0] param;
+  // OPEN FRAMES
+  typedef struct packed {
+    sdl_rrx_frame_e kind;  // FRAME_NONE for a broadcast
+    logic [15:0] param;
+    logic [15:0] crc;
+    logic bad;
+  } open_t;
+
+  typedef struct packed {
+    logic open;
+    logic pay;
+    logic bad;
+    logic close;
+    sdl_rrx_frame_e kind;
+  } step_t;
+
+  localparam open_t OPEN_INIT = '{kind: FRAME_NONE, param: '0, crc: CRC16_INIT, bad: 1'b0};
+
+  open_t [1:0] open_q;
+  open_t [1:0] open_d;
 
   // WORD BY WORD
   // The END of word j compares against the CRC left by the words before it in the beat.
   always_comb begin
-    out_kind_d  = out_kind_q;
-    out_param_d = out_param_q;
-    out_crc_d   = out_crc_q;
-    out_bad_d   = out_bad_q;
-    bc_param_d  = bc_param_q;
-    bc_crc_d    = bc_crc_q;
-    bc_bad_d    = bc_bad_q;
-    param       = '0;
+    logic         [15:0] param;
+    step_t               step;
+    sdl_rrx_end_t [ 1:0] frame_end;
+    open_d = open_q;
 
     for (int j = 0; j < DP; j++) begin
-      out_end[j] = '0;
-      bc_end[j]  = '0;
-      param      = cw_param(act[j].word.data);
-
-      // outer frame
-      if (act[j].out_open) begin
-        out_kind_d  = act[j].out_kind;
-        out_param_d = param;
-        out_crc_d   = act[j].crc_part;
-        out_bad_d   = 1'b0;
+      param = cw_param(act[j].word.data);
+      for (int f = 0; f < 2; f++) begin
+        if (f == OUTER) begin
+          step = '{
+              act[j].out_open,
+              act[j].out_pay,
+              act[j].out_bad,
+              act[j].out_end,
+              act[j].out_kind
+          };
+        end else begin
+          step = '{act[j].bc_open, act[j].bc_pay, act[j].bc_bad, act[j].bc_end, FRAME_NONE};
+        end
+        if (step.open) begin
+          open_d[f] = '{kind: step.kind, param: param, crc: act[j].crc_part, bad: 1'b0};
+        end
+        if (step.pay) begin
+          open_d[f].crc = crc16_word(open_d[f].crc, '0) ^ act[j].crc_part;
+        end
+        if (step.bad) begin
+          open_d[f].bad = 1'b1;
+        end
+        frame_end[f] = '0;
+        if (step.close) begin
+          frame_end[f].valid  = 1'b1;
+          frame_end[f].bad    = open_d[f].bad;
+          frame_end[f].crc_ok = open_d[f].crc == param;
+          frame_end[f].kind   = open_d[f].kind;
+          frame_end[f].param  = open_d[f].param;
+        end
       end
-      if (act[j].out_pay) begin
-        out_crc_d = crc16_word(out_crc_d, '0) ^ act[j].crc_part;
-      end
-      if (act[j].out_bad) begin
-        out_bad_d = 1'b1;
-      end
-      if (act[j].out_end) begin
-        out_end[j].valid  = 1'b1;
-        out_end[j].bad    = out_bad_d;
-        out_end[j].crc_ok = out_crc_d == param;
-        out_end[j].kind   = out_kind_d;
-        out_end[j].param  = out_param_d;
-      end
-
-      // broadcast frame
-      if (act[j].bc_open) begin
-        bc_param_d = param;
-        bc_crc_d   = act[j].crc_part;
-        bc_bad_d   = 1'b0;
-      end
-      if (act[j].bc_pay) begin
-        bc_crc_d = crc16_word(bc_crc_d, '0) ^ act[j].crc_part;
-      end
-      if (act[j].bc_bad) begin
-        bc_bad_d = 1'b1;
-      end
-      if (act[j].bc_end) begin
-        bc_end[j].valid  = 1'b1;
-        bc_end[j].bad    = bc_bad_d;
-        bc_end[j].crc_ok = bc_crc_d == param;
-        bc_end[j].kind   = FRAME_NONE;
-        bc_end[j].param  = bc_param_d;
-      end
+      out_end[j] = frame_end[OUTER];
+      bc_end[j]  = frame_end[BCAST];
     end
   end
 
   // REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_kind_q  <= FRAME_NONE;
-      out_param_q <= '0;
-      out_crc_q   <= CRC16_INIT;
-      out_bad_q   <= 1'b0;
-      bc_param_q  <= '0;
-      bc_crc_q    <= CRC16_INIT;
-      bc_bad_q    <= 1'b0;
+      open_q <= {OPEN_INIT, OPEN_INIT};
     end else if (dll_reset) begin
-      out_kind_q  <= FRAME_NONE;
-      out_param_q <= '0;
-      out_crc_q   <= CRC16_INIT;
-      out_bad_q   <= 1'b0;
-      bc_param_q  <= '0;
-      bc_crc_q    <= CRC16_INIT;
-      bc_bad_q    <= 1'b0;
+      open_q <= {OPEN_INIT, OPEN_INIT};
     end else begin
-      out_kind_q  <= out_kind_d;
-      out_param_q <= out_param_d;
-      out_crc_q   <= out_crc_d;
-      out_bad_q   <= out_bad_d;
-      bc_param_q  <= bc_param_d;
-      bc_crc_q    <= bc_crc_d;
-      bc_bad_q    <= bc_bad_d;
+      open_q <= open_d;
     end
   end
 

@@ -128,21 +128,9 @@ module sdl_rrx_hold
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_row_q  <= '0;
-      wr_off_q  <= '0;
-      commit_q  <= '0;
-      rd_q      <= '0;
-      vc_q      <= '0;
-      rxd_valid <= '0;
-      rxd_vc    <= '0;
+      {wr_row_q, wr_off_q, commit_q, rd_q, vc_q, rxd_valid, rxd_vc} <= '0;
     end else if (dll_reset) begin
-      wr_row_q  <= '0;
-      wr_off_q  <= '0;
-      commit_q  <= '0;
-      rd_q      <= '0;
-      vc_q      <= '0;
-      rxd_valid <= '0;
-      rxd_vc    <= '0;
+      {wr_row_q, wr_off_q, commit_q, rd_q, vc_q, rxd_valid, rxd_vc} <= '0;
     end else begin
       wr_row_q <= wr_row_d;
       wr_off_q <= wr_off_d;

@@ -24,9 +24,64 @@ module sdl_rrx_seq
     output sdl_rrx_ev_t            ev
 );
 
-  localparam logic [SEQ_W-1:0] SEQ_LAST_INIT = '1;  // last accepted number before the first frame
-
   typedef logic [SEQ_W-1:0] seq_t;
+
+  // The space index is the space bit of an ACK word.
+  localparam int unsigned SPACE_D = 0;
+  localparam int unsigned SPACE_B = 1;
+  localparam seq_t SEQ_LAST_INIT = '1;  // last accepted number before the first frame
+
+  // RECEIVE STATE
+  typedef struct packed {
+    logic pol;
+    logic episode;
+    seq_t [1:0] last;  // last accepted number per space
+    seq_t exit_b;  // broadcasts that left the receive FIFO
+    seq_t [1:0] acked;  // number last acknowledged per space
+    logic [1:0] forced;  // FULL seen, ACK the space even with nothing new
+    logic nack;
+  } state_t;
+
+  localparam state_t STATE_INIT = '{
+      pol: 1'b0,
+      episode: 1'b0,
+      last: {SEQ_LAST_INIT, SEQ_LAST_INIT},
+      exit_b: SEQ_LAST_INIT,
+      acked: {SEQ_LAST_INIT, SEQ_LAST_INIT},
+      forced: 2'b00,
+      nack: 1'b0
+  };
+
+  localparam sdl_ack_req_t ACK_REQ_INIT = '{
+      default: '0,
+      d_seq: SEQ_LAST_INIT,
+      b_seq: SEQ_LAST_INIT,
+      nack_last_d: SEQ_LAST_INIT
+  };
+
+  // END VERDICT
+  typedef enum logic [2:0] {
+    END_NONE,
+    END_CRC_ERR,
+    END_REPEAT,   // old polarity during an episode
+    END_POL_ERR,  // old polarity with no episode
+    END_CURRENT
+  } end_verdict_e;
+
+  function automatic end_verdict_e end_verdict(input logic checked, input logic crc_ok,
+                                               input logic frame_pol, input logic pol,
+                                               input logic episode);
+    if (!checked) begin
+      return END_NONE;
+    end
+    if (!crc_ok) begin
+      return END_CRC_ERR;
+    end
+    if (frame_pol != pol) begin
+      return episode ? END_REPEAT : END_POL_ERR;
+    end
+    return END_CURRENT;
+  endfunction
 
   // The distance is how far the received number lies behind the expected one, modulo 128.
   function automatic sdl_rrx_seq_e seq_check(input seq_t seq, input seq_t last);
@@ -41,84 +96,55 @@ module sdl_rrx_seq
     return SEQ_ERROR;
   endfunction
 
-  // STATE
-  logic            pol_q;
-  logic            pol_d;
-  logic            episode_q;
-  logic            episode_d;
-  seq_t            last_d_q;
-  seq_t            last_d_d;
-  seq_t            last_b_q;
-  seq_t            last_b_d;
-  seq_t            exit_b_q;
-  seq_t            exit_b_d;
-  seq_t            acked_d_q;
-  seq_t            acked_d_d;
-  seq_t            acked_b_q;
-  seq_t            acked_b_d;
-  logic            force_d_q;
-  logic            force_d_d;
-  logic            force_b_q;
-  logic            force_b_d;
-  logic            nack_q;
-  logic            nack_d;
+  state_t       state_q;
+  state_t       state_d;
 
   // EVENTS OF THE BEAT
-  logic            episode_start;
-  logic            episode_end;
-  logic            repeat_wanted;
-  logic            word_err;
-  logic            end_err;
-  logic            crc_err;
-  logic            seq_err;
-  logic            frame_err;
-  logic            code_err;
-  logic            accepted;
-  sdl_fct_t        fct_d;
-  sdl_rrx_ev_t     ev_d;
-  sdl_ack_req_t    ack_req_d;
-
-  // Only some fields of each parameter struct are read here.
-  // verilator lint_off UNUSEDSIGNAL
-  sdl_sdf_param_t  sdf;
-  sdl_sfct_param_t sfct;
-  sdl_sif_param_t  sif;
-  sdl_sbf_param_t  sbf;
-  // verilator lint_on UNUSEDSIGNAL
-  sdl_rrx_seq_e    check;
+  logic         episode_start;
+  logic         episode_end;
+  logic         repeat_wanted;
+  logic         word_err;
+  logic         end_err;
+  logic         crc_err;
+  logic         seq_err;
+  logic         frame_err;
+  logic         code_err;
+  logic         accepted;
+  sdl_fct_t     fct_d;
+  sdl_rrx_ev_t  ev_d;
+  sdl_ack_req_t ack_req_d;
 
   // BEAT IN WORD ORDER
   always_comb begin
-    pol_d         = pol_q;
-    episode_d     = episode_q;
-    last_d_d      = last_d_q;
-    last_b_d      = last_b_q;
+    sdl_rrx_end_t    frame_end;
+    // Only some fields of each parameter struct are read here.
+    // verilator lint_off UNUSEDSIGNAL
+    sdl_sdf_param_t  start;
+    sdl_sfct_param_t sfct;
+    sdl_sif_param_t  sif;
+    // verilator lint_on UNUSEDSIGNAL
+    state_d = state_q;
     episode_start = 1'b0;
-    episode_end   = 1'b0;
+    episode_end = 1'b0;
     repeat_wanted = 1'b0;
-    word_err      = 1'b0;
-    end_err       = 1'b0;
-    crc_err       = 1'b0;
-    seq_err       = 1'b0;
-    frame_err     = 1'b0;
-    code_err      = 1'b0;
-    accepted      = 1'b0;
-    accept_data   = '0;
-    accept_bc     = '0;
-    fct_d         = '0;
-    sdf           = '0;
-    sfct          = '0;
-    sif           = '0;
-    sbf           = '0;
-    check         = SEQ_ERROR;
+    word_err = 1'b0;
+    end_err = 1'b0;
+    crc_err = 1'b0;
+    seq_err = 1'b0;
+    frame_err = 1'b0;
+    code_err = 1'b0;
+    accepted = 1'b0;
+    accept_data = '0;
+    accept_bc = '0;
+    fct_d = '0;
 
     // A link that came up again without a peer reset counts as one error.
     if (act_restart) begin
       code_err = 1'b1;
-      if (!episode_d) begin
-        pol_d         = !pol_d;
-        episode_d     = 1'b1;
-        episode_start = 1'b1;
+      if (!state_d.episode) begin
+        state_d.pol     = !state_d.pol;
+        state_d.episode = 1'b1;
+        episode_start   = 1'b1;
       end else begin
         repeat_wanted = 1'b1;
       end
@@ -131,176 +157,134 @@ module sdl_rrx_seq
       frame_err = frame_err || act[j].err_frame;
       crc_err   = crc_err || act[j].err_crc8;
 
-      // broadcast END
-      if (bc_end[j].valid && !bc_end[j].bad) begin
-        sbf = sdl_sbf_param_t'(bc_end[j].param);
-        if (!bc_end[j].crc_ok) begin
-          crc_err = 1'b1;
-          end_err = 1'b1;
-        end else if (sbf.pol != pol_d && episode_d) begin
-          repeat_wanted = 1'b1;
-        end else if (sbf.pol != pol_d) begin
-          seq_err = 1'b1;
-          end_err = 1'b1;
-        end else begin
-          episode_end = episode_end || episode_d;
-          episode_d   = 1'b0;
-          check       = seq_check(sbf.seq, last_b_d);
-          if (check == SEQ_ACCEPT) begin
-            last_b_d     = last_b_d + 1'b1;
-            accept_bc[j] = 1'b1;
-            accepted     = 1'b1;
-          end else if (check == SEQ_ERROR) begin
+      // ENDs of both spaces, at most one per word
+      for (int s = 0; s < 2; s++) begin
+        frame_end = s == SPACE_B ? bc_end[j] : out_end[j];
+        start = sdl_sdf_param_t'(frame_end.param);
+        sfct = sdl_sfct_param_t'(frame_end.param);
+        sif = sdl_sif_param_t'(frame_end.param);
+        // The polarity bit sits at the same place in every start word parameter field.
+        unique case (end_verdict(
+            frame_end.valid && !frame_end.bad,
+            frame_end.crc_ok,
+            start.pol,
+            state_d.pol,
+            state_d.episode
+        ))
+          END_CRC_ERR: begin
+            crc_err = 1'b1;
+            end_err = 1'b1;
+          end
+          END_REPEAT: begin
+            repeat_wanted = 1'b1;
+          end
+          END_POL_ERR: begin
             seq_err = 1'b1;
             end_err = 1'b1;
           end
-        end
-      end
-
-      // data, FCT and idle frame END
-      if (out_end[j].valid && !out_end[j].bad) begin
-        sdf  = sdl_sdf_param_t'(out_end[j].param);
-        sfct = sdl_sfct_param_t'(out_end[j].param);
-        sif  = sdl_sif_param_t'(out_end[j].param);
-        if (!out_end[j].crc_ok) begin
-          crc_err = 1'b1;
-          end_err = 1'b1;
-        end else if (sdf.pol != pol_d && episode_d) begin
-          repeat_wanted = 1'b1;
-        end else if (sdf.pol != pol_d) begin
-          seq_err = 1'b1;
-          end_err = 1'b1;
-        end else begin
-          episode_end = episode_end || episode_d;
-          episode_d   = 1'b0;
-          if (out_end[j].kind == FRAME_IDLE) begin
-            // a trailing frame was lost if the sender's last numbers differ from ours
-            if (sif.last_d != last_d_d || sif.last_b != last_b_d) begin
-              seq_err = 1'b1;
-              end_err = 1'b1;
-            end
-          end else begin
-            check = seq_check(sdf.seq, last_d_d);
-            if (check == SEQ_ACCEPT) begin
-              last_d_d = last_d_d + 1'b1;
-              accepted = 1'b1;
-              if (out_end[j].kind == FRAME_DATA) begin
-                accept_data[j] = 1'b1;
-              end else begin
-                fct_d.valid = 1'b1;
-                fct_d.vc    = sfct.vc;
-                fct_d.mult  = sfct.mult;
+          END_CURRENT: begin
+            episode_end = episode_end || state_d.episode;
+            state_d.episode = 1'b0;
+            if (frame_end.kind == FRAME_IDLE) begin
+              // a trailing frame was lost if the sender's last numbers differ from ours
+              if (sif.last_d != state_d.last[SPACE_D] || sif.last_b != state_d.last[SPACE_B]) begin
+                seq_err = 1'b1;
+                end_err = 1'b1;
               end
-            end else if (check == SEQ_ERROR) begin
-              seq_err = 1'b1;
-              end_err = 1'b1;
+            end else begin
+              unique case (seq_check(
+                  start.seq, state_d.last[s]
+              ))
+                SEQ_ACCEPT: begin
+                  state_d.last[s] = state_d.last[s] + 1'b1;
+                  accepted = 1'b1;
+                  if (s == SPACE_B) begin
+                    accept_bc[j] = 1'b1;
+                  end else if (frame_end.kind == FRAME_DATA) begin
+                    accept_data[j] = 1'b1;
+                  end else begin
+                    fct_d.valid = 1'b1;
+                    fct_d.vc    = sfct.vc;
+                    fct_d.mult  = sfct.mult;
+                  end
+                end
+                SEQ_ERROR: begin
+                  seq_err = 1'b1;
+                  end_err = 1'b1;
+                end
+                default: ;
+              endcase
             end
           end
-        end
+          default: ;
+        endcase
       end
 
       // one error, one episode
-      if ((word_err || end_err) && !episode_d) begin
-        pol_d         = !pol_d;
-        episode_d     = 1'b1;
-        episode_start = 1'b1;
+      if ((word_err || end_err) && !state_d.episode) begin
+        state_d.pol     = !state_d.pol;
+        state_d.episode = 1'b1;
+        episode_start   = 1'b1;
       end
     end
-  end
 
-  // ACK AND NACK REQUESTS
-  // ack_sent refers to the request shown in the same cycle, so the number shown then is the
-  // one acknowledged. The transmit side keeps ACK words and NACK repeats 16 words apart.
-  always_comb begin
-    exit_b_d = exit_b_q + seq_t'(bc_exit);
-    acked_d_d = ack_sent.ack_d ? ack_req.d_seq : acked_d_q;
-    acked_b_d = ack_sent.ack_b ? ack_req.b_seq : acked_b_q;
-    force_d_d = full_rx || (force_d_q && !ack_sent.ack_d);
-    force_b_d = full_rx || (force_b_q && !ack_sent.ack_b);
+    // ACK AND NACK REQUESTS
+    // ack_sent refers to the request shown in the same cycle, so the number shown then is the
+    // one acknowledged. The transmit side keeps ACK words and NACK repeats 16 words apart.
+    state_d.exit_b = state_q.exit_b + seq_t'(bc_exit);
+    for (int s = 0; s < 2; s++) begin
+      logic sent;
+      seq_t shown;
+      sent = s == SPACE_B ? ack_sent.ack_b : ack_sent.ack_d;
+      shown = s == SPACE_B ? ack_req.b_seq : ack_req.d_seq;
+      state_d.acked[s] = sent ? shown : state_q.acked[s];
+      state_d.forced[s] = full_rx || (state_q.forced[s] && !sent);
+    end
 
-    nack_d = nack_q && !ack_sent.nack;
+    state_d.nack = state_q.nack && !ack_sent.nack;
     if (episode_end) begin
-      nack_d = 1'b0;
+      state_d.nack = 1'b0;
     end
-    if (episode_start || (repeat_wanted && episode_d)) begin
-      nack_d = 1'b1;
+    if (episode_start || (repeat_wanted && state_d.episode)) begin
+      state_d.nack = 1'b1;
     end
 
-    ack_req_d.d_pending    = last_d_d != acked_d_d || force_d_d;
-    ack_req_d.d_seq        = last_d_d;
-    ack_req_d.b_pending    = exit_b_d != acked_b_d || force_b_d;
-    ack_req_d.b_seq        = exit_b_d;
-    ack_req_d.nack_pending = nack_d;
-    ack_req_d.nack_pol     = pol_d;
-    ack_req_d.nack_last_d  = last_d_d;
+    // A broadcast is acknowledged once it has left the receive FIFO, so space B shows the
+    // exit count rather than the last accepted number.
+    ack_req_d.d_pending = state_d.last[SPACE_D] != state_d.acked[SPACE_D]
+        || state_d.forced[SPACE_D];
+    ack_req_d.d_seq = state_d.last[SPACE_D];
+    ack_req_d.b_pending = state_d.exit_b != state_d.acked[SPACE_B] || state_d.forced[SPACE_B];
+    ack_req_d.b_seq = state_d.exit_b;
+    ack_req_d.nack_pending = state_d.nack;
+    ack_req_d.nack_pol = state_d.pol;
+    ack_req_d.nack_last_d = state_d.last[SPACE_D];
 
-    ev_d.ev_crc_err        = crc_err;
-    ev_d.ev_seq_err        = seq_err;
-    ev_d.ev_frame_err      = frame_err;
-    ev_d.ev_code_err       = code_err;
-    ev_d.ev_nack_tx        = ack_sent.nack;
-    ev_d.ev_episode        = episode_start;
-    ev_d.ev_full_rx        = full_rx;
-    ev_d.ev_frame_ok       = accepted;
+    ev_d.ev_crc_err = crc_err;
+    ev_d.ev_seq_err = seq_err;
+    ev_d.ev_frame_err = frame_err;
+    ev_d.ev_code_err = code_err;
+    ev_d.ev_nack_tx = ack_sent.nack;
+    ev_d.ev_episode = episode_start;
+    ev_d.ev_full_rx = full_rx;
+    ev_d.ev_frame_ok = accepted;
   end
 
   // REGISTERS
+  // A data link reset puts every register back to its reset value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pol_q <= 1'b0;
-      episode_q <= 1'b0;
-      last_d_q <= SEQ_LAST_INIT;
-      last_b_q <= SEQ_LAST_INIT;
-      exit_b_q <= SEQ_LAST_INIT;
-      acked_d_q <= SEQ_LAST_INIT;
-      acked_b_q <= SEQ_LAST_INIT;
-      force_d_q <= 1'b0;
-      force_b_q <= 1'b0;
-      nack_q <= 1'b0;
+      state_q <= STATE_INIT;
       frame_accepted <= 1'b0;
       fct_rx <= '0;
-      ack_req <= '{
-          default: '0,
-          d_seq: SEQ_LAST_INIT,
-          b_seq: SEQ_LAST_INIT,
-          nack_last_d: SEQ_LAST_INIT
-      };
-      ev <= '0;
-    end else if (dll_reset) begin
-      pol_q <= 1'b0;
-      episode_q <= 1'b0;
-      last_d_q <= SEQ_LAST_INIT;
-      last_b_q <= SEQ_LAST_INIT;
-      exit_b_q <= SEQ_LAST_INIT;
-      acked_d_q <= SEQ_LAST_INIT;
-      acked_b_q <= SEQ_LAST_INIT;
-      force_d_q <= 1'b0;
-      force_b_q <= 1'b0;
-      nack_q <= 1'b0;
-      frame_accepted <= 1'b0;
-      fct_rx <= '0;
-      ack_req <= '{
-          default: '0,
-          d_seq: SEQ_LAST_INIT,
-          b_seq: SEQ_LAST_INIT,
-          nack_last_d: SEQ_LAST_INIT
-      };
+      ack_req <= ACK_REQ_INIT;
       ev <= '0;
     end else begin
-      pol_q          <= pol_d;
-      episode_q      <= episode_d;
-      last_d_q       <= last_d_d;
-      last_b_q       <= last_b_d;
-      exit_b_q       <= exit_b_d;
-      acked_d_q      <= acked_d_d;
-      acked_b_q      <= acked_b_d;
-      force_d_q      <= force_d_d;
-      force_b_q      <= force_b_d;
-      nack_q         <= nack_d;
-      frame_accepted <= accepted;
-      fct_rx         <= fct_d;
-      ack_req        <= ack_req_d;
-      ev             <= ev_d;
+      state_q <= dll_reset ? STATE_INIT : state_d;
+      frame_accepted <= accepted && !dll_reset;
+      fct_rx <= dll_reset ? '0 : fct_d;
+      ack_req <= dll_reset ? ACK_REQ_INIT : ack_req_d;
+      ev <= dll_reset ? '0 : ev_d;
     end
   end
 
@@ -309,12 +293,13 @@ module sdl_rrx_seq
   // The linter takes disable iff for a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
   a_one_episode_per_error_run :
-  assert property (@(posedge clk) disable iff (!rst_n) episode_start |-> !episode_q || episode_end)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      episode_start |-> !state_q.episode || episode_end)
   else $error("sdl_rrx_seq: new episode while one was under way");
 
   a_episode_flips_polarity :
   assert property (@(posedge clk) disable iff (!rst_n || dll_reset)
-      episode_start && !episode_end |-> pol_d != pol_q)
+      episode_start && !episode_end |-> state_d.pol != state_q.pol)
   else $error("sdl_rrx_seq: episode started without a polarity flip");
 
   a_nack_on_episode :
@@ -323,7 +308,8 @@ module sdl_rrx_seq
   else $error("sdl_rrx_seq: episode without a NACK request");
 
   a_no_accept_in_episode :
-  assert property (@(posedge clk) disable iff (!rst_n) episode_q && !episode_end |-> !accepted)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q.episode && !episode_end |-> !accepted)
   else $error("sdl_rrx_seq: frame accepted during an episode");
 
   a_ack_d_handshake :
@@ -336,8 +322,14 @@ module sdl_rrx_seq
 
   a_exits_follow_accepts :
   assert property (@(posedge clk) disable iff (!rst_n || dll_reset)
-      bc_exit |-> exit_b_q != last_b_q)
+      bc_exit |-> state_q.exit_b != state_q.last[SPACE_B])
   else $error("sdl_rrx_seq: broadcast exit without an accepted broadcast");
+
+  for (genvar j = 0; j < DP; j++) begin : g_checks
+    a_one_end_per_word :
+    assert property (@(posedge clk) disable iff (!rst_n) !(out_end[j].valid && bc_end[j].valid))
+    else $error("sdl_rrx_seq: two ENDs in one word");
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,6 +1,7 @@
 // Data link layer, transmit side.
 module sdl_rtx
   import sdl_pkg::*;
+  import sdl_rtx_pkg::*;
 #(
     parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
     localparam int unsigned NL = CFG.num_lanes,
@@ -61,48 +62,43 @@ module sdl_rtx
   assign unused_full_rx = full_rx;
 
   // SCHEDULER TO RETRY BUFFERS
-  logic                     pol;
-  logic                     episode;
-  logic                     abort;
-  logic                     nack_act;
-  logic      [   SEQ_W-1:0] d_next;
-  logic      [   PTR_W-1:0] head;
-  logic      [   SEQ_W-1:0] acked;
-  logic      [   PTR_W-1:0] tail;
+  logic                           pol;
+  logic                           episode;
+  logic                           abort;
+  logic                           nack_act;
+  logic            [   SEQ_W-1:0] d_next;
+  logic            [   PTR_W-1:0] head;
+  logic            [   SEQ_W-1:0] acked;
+  logic            [   PTR_W-1:0] tail;
 
-  logic                     alloc_valid;
-  logic                     alloc_fct;
-  logic      [    VC_W-1:0] alloc_vc;
-  logic      [  MULT_W-1:0] alloc_mult;
-  logic      [   SEQ_W-1:0] alloc_seq;
-  logic      [   PTR_W-1:0] alloc_base;
-  logic                     wr_count_valid;
-  logic      [         1:0] wr_count;
-  logic                     wr_end;
-  logic                     wr_abort;
-  logic      [   SEQ_W-1:0] wr_seq;
-  logic      [   LEN_W-1:0] wr_len;
+  sdl_rtx_alloc_t                 alloc;
+  sdl_rtx_write_t                 wr;
 
-  logic                     rs_active;
-  logic                     rs_frame_valid;
-  logic                     rs_fct;
-  logic      [    VC_W-1:0] rs_vc;
-  logic      [  MULT_W-1:0] rs_mult;
-  logic      [   LEN_W-1:0] rs_len;
-  logic      [   SEQ_W-1:0] rs_seq;
-  logic                     rs_frame_pop;
-  sdl_word_t [      DP-1:0] rs_words;
-  logic      [RQ_PTR_W-1:0] rs_count;
-  logic      [         1:0] rs_pop;
+  logic                           rs_active;
+  sdl_rtx_resend_t                rs_frame;
+  logic                           rs_frame_pop;
+  sdl_word_t       [      DP-1:0] rs_words;
+  logic            [RQ_PTR_W-1:0] rs_count;
+  logic            [         1:0] rs_pop;
 
-  sdl_word_t [      DP-1:0] bw_words;
-  logic      [BQ_PTR_W-1:0] bw_count;
-  logic      [         1:0] bw_phase;
-  logic      [         1:0] bw_pop;
-  logic      [   SEQ_W-1:0] b_last_taken;
-  logic                     b_busy;
-  logic                     b_wait_full;
-  logic      [   SEQ_W-1:0] b_outstanding;
+  sdl_word_t       [      DP-1:0] bw_words;
+  logic            [BQ_PTR_W-1:0] bw_count;
+  logic            [         1:0] bw_phase;
+  logic            [         1:0] bw_pop;
+  logic            [   SEQ_W-1:0] b_last_taken;
+  logic                           b_busy;
+  logic                           b_wait_full;
+  logic            [   SEQ_W-1:0] b_outstanding;
+
+  // SCHEDULER TO BEAT ASSEMBLY
+  sdl_word_t       [      DP-1:0] main_words;
+  logic            [      DP-1:0] main_valid;
+  logic                           align_pending;
+  logic                           full_cond;
+  logic                           bcast_nest_ok;
+  logic                           load;
+  logic            [         1:0] main_count;
+  logic                           full_sent;
 
   // SCHEDULER
   sdl_rtx_frame #(
@@ -110,11 +106,7 @@ module sdl_rtx
   ) u_frame (
       .clk               (clk),
       .rst_n             (rst_n),
-      .tx_words          (tx_words),
-      .tx_valid          (tx_valid),
-      .tx_ready          (tx_ready),
       .mask_change       (mask_change),
-      .link_up           (link_up),
       .dll_reset         (dll_reset),
       .grant             (grant),
       .grant_take        (grant_take),
@@ -134,8 +126,14 @@ module sdl_rtx
       .fct_take          (fct_take),
       .nack_valid        (nack_rx.valid),
       .nack_pol          (nack_rx.pol),
-      .ack_req           (ack_req),
-      .ack_sent          (ack_sent),
+      .main_words        (main_words),
+      .main_valid        (main_valid),
+      .align_pending     (align_pending),
+      .full_cond         (full_cond),
+      .bcast_nest_ok     (bcast_nest_ok),
+      .load              (load),
+      .main_count        (main_count),
+      .full_sent         (full_sent),
       .pol               (pol),
       .episode           (episode),
       .abort             (abort),
@@ -144,31 +142,14 @@ module sdl_rtx
       .head              (head),
       .acked             (acked),
       .tail              (tail),
-      .alloc_valid       (alloc_valid),
-      .alloc_fct         (alloc_fct),
-      .alloc_vc          (alloc_vc),
-      .alloc_mult        (alloc_mult),
-      .alloc_seq         (alloc_seq),
-      .alloc_base        (alloc_base),
-      .wr_count_valid    (wr_count_valid),
-      .wr_count          (wr_count),
-      .wr_end            (wr_end),
-      .wr_abort          (wr_abort),
-      .wr_seq            (wr_seq),
-      .wr_len            (wr_len),
+      .alloc             (alloc),
+      .wr                (wr),
       .rs_active         (rs_active),
-      .rs_frame_valid    (rs_frame_valid),
-      .rs_fct            (rs_fct),
-      .rs_vc             (rs_vc),
-      .rs_mult           (rs_mult),
-      .rs_len            (rs_len),
-      .rs_seq            (rs_seq),
+      .rs_frame          (rs_frame),
       .rs_frame_pop      (rs_frame_pop),
       .rs_words          (rs_words),
       .rs_count          (rs_count),
       .rs_pop            (rs_pop),
-      .bw_words          (bw_words),
-      .bw_count          (bw_count),
       .bw_phase          (bw_phase),
       .bw_pop            (bw_pop),
       .b_last_taken      (b_last_taken),
@@ -178,45 +159,59 @@ module sdl_rtx
       .ev                (ev)
   );
 
+  // BEAT ASSEMBLY AND OUTPUT STAGE
+  sdl_rtx_beat #(
+      .CFG(CFG)
+  ) u_beat (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tx_words     (tx_words),
+      .tx_valid     (tx_valid),
+      .tx_ready     (tx_ready),
+      .mask_change  (mask_change),
+      .link_up      (link_up),
+      .dll_reset    (dll_reset),
+      .ack_req      (ack_req),
+      .ack_sent     (ack_sent),
+      .abort        (abort),
+      .align_pending(align_pending),
+      .full_cond    (full_cond),
+      .bcast_nest_ok(bcast_nest_ok),
+      .main_words   (main_words),
+      .main_valid   (main_valid),
+      .load         (load),
+      .main_count   (main_count),
+      .full_sent    (full_sent),
+      .bw_words     (bw_words),
+      .bw_count     (bw_count),
+      .bw_phase     (bw_phase),
+      .bw_pop       (bw_pop)
+  );
+
   // DATA AND FCT RETRY
   sdl_rtx_retry #(
       .CFG(CFG)
   ) u_retry (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (dll_reset),
-      .rewind        (abort && !dll_reset),
-      .nack_valid    (nack_act),
-      .nack_last_d   (nack_rx.last_d),
-      .ack_rx        (ack_rx),
-      .d_next        (d_next),
-      .head          (head),
-      .acked         (acked),
-      .tail          (tail),
-      .alloc_valid   (alloc_valid),
-      .alloc_fct     (alloc_fct),
-      .alloc_vc      (alloc_vc),
-      .alloc_mult    (alloc_mult),
-      .alloc_seq     (alloc_seq),
-      .alloc_base    (alloc_base),
-      .wr_count_valid(wr_count_valid),
-      .wr_count      (wr_count),
-      .wr_words      (txb_words),
-      .wr_end        (wr_end),
-      .wr_abort      (wr_abort),
-      .wr_seq        (wr_seq),
-      .wr_len        (wr_len),
-      .rs_active     (rs_active),
-      .rs_frame_valid(rs_frame_valid),
-      .rs_fct        (rs_fct),
-      .rs_vc         (rs_vc),
-      .rs_mult       (rs_mult),
-      .rs_len        (rs_len),
-      .rs_seq        (rs_seq),
-      .rs_frame_pop  (rs_frame_pop),
-      .rs_words      (rs_words),
-      .rs_count      (rs_count),
-      .rs_pop        (rs_pop)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (dll_reset),
+      .rewind      (abort && !dll_reset),
+      .nack_valid  (nack_act),
+      .nack_last_d (nack_rx.last_d),
+      .ack_rx      (ack_rx),
+      .d_next      (d_next),
+      .head        (head),
+      .acked       (acked),
+      .tail        (tail),
+      .alloc       (alloc),
+      .wr          (wr),
+      .wr_words    (txb_words),
+      .rs_active   (rs_active),
+      .rs_frame    (rs_frame),
+      .rs_frame_pop(rs_frame_pop),
+      .rs_words    (rs_words),
+      .rs_count    (rs_count),
+      .rs_pop      (rs_pop)
   );
 
   // BROADCAST RETRY

@@ -1,25 +1,21 @@
-// Transmit word scheduler: frame building, CRC, numbering, nesting and the output stage.
+// Transmit frame scheduler: frame choice, start and END words, CRC and numbering.
 module sdl_rtx_frame
   import sdl_pkg::*;
+  import sdl_rtx_pkg::*;
 #(
     parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
     localparam int unsigned DP = CFG.dp_words,
     localparam int unsigned ENTRIES = CFG.retry_words / CFG.dp_words,
     localparam int unsigned ADDR_W = $clog2(ENTRIES),
     localparam int unsigned PTR_W = ADDR_W + 1,
-    localparam int unsigned RQ_PTR_W = $clog2(4 * DP) + 1,
-    localparam int unsigned BQ_PTR_W = 4
+    localparam int unsigned RQ_PTR_W = $clog2(4 * DP) + 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // multi-lane layer
-    output sdl_word_t [DP-1:0] tx_words,
-    output logic      [DP-1:0] tx_valid,
-    input  logic               tx_ready,
-    input  logic               mask_change,
-    input  logic               link_up,
-    input  logic               dll_reset,
+    input logic mask_change,
+    input logic dll_reset,
 
     // medium access controller
     input  sdl_grant_t                  grant,
@@ -42,10 +38,18 @@ module sdl_rtx_frame
     output logic                     fct_take,
 
     // receive side
-    input  logic          nack_valid,
-    input  logic          nack_pol,
-    input  sdl_ack_req_t  ack_req,
-    output sdl_ack_sent_t ack_sent,
+    input logic nack_valid,
+    input logic nack_pol,
+
+    // beat assembly
+    output sdl_word_t [DP-1:0] main_words,
+    output logic      [DP-1:0] main_valid,
+    output logic               align_pending,
+    output logic               full_cond,
+    output logic               bcast_nest_ok,
+    input  logic               load,
+    input  logic      [   1:0] main_count,
+    input  logic               full_sent,
 
     // retry control
     output logic             pol,
@@ -58,47 +62,28 @@ module sdl_rtx_frame
     input  logic [PTR_W-1:0] tail,
 
     // allocation and payload to the retry buffer
-    output logic              alloc_valid,
-    output logic              alloc_fct,
-    output logic [  VC_W-1:0] alloc_vc,
-    output logic [MULT_W-1:0] alloc_mult,
-    output logic [ SEQ_W-1:0] alloc_seq,
-    output logic [ PTR_W-1:0] alloc_base,
-    output logic              wr_count_valid,
-    output logic [       1:0] wr_count,
-    output logic              wr_end,
-    output logic              wr_abort,
-    output logic [ SEQ_W-1:0] wr_seq,
-    output logic [ LEN_W-1:0] wr_len,
+    output sdl_rtx_alloc_t alloc,
+    output sdl_rtx_write_t wr,
 
     // resend stream
-    input  logic                     rs_active,
-    input  logic                     rs_frame_valid,
-    input  logic                     rs_fct,
-    input  logic      [    VC_W-1:0] rs_vc,
-    input  logic      [  MULT_W-1:0] rs_mult,
-    input  logic      [   LEN_W-1:0] rs_len,
-    input  logic      [   SEQ_W-1:0] rs_seq,
-    output logic                     rs_frame_pop,
-    input  sdl_word_t [      DP-1:0] rs_words,
-    input  logic      [RQ_PTR_W-1:0] rs_count,
-    output logic      [         1:0] rs_pop,
+    input  logic                           rs_active,
+    input  sdl_rtx_resend_t                rs_frame,
+    output logic                           rs_frame_pop,
+    input  sdl_word_t       [      DP-1:0] rs_words,
+    input  logic            [RQ_PTR_W-1:0] rs_count,
+    output logic            [         1:0] rs_pop,
 
     // broadcast stream
-    input  sdl_word_t [      DP-1:0] bw_words,
-    input  logic      [BQ_PTR_W-1:0] bw_count,
-    input  logic      [         1:0] bw_phase,
-    output logic      [         1:0] bw_pop,
-    input  logic      [   SEQ_W-1:0] b_last_taken,
-    input  logic                     b_busy,
-    input  logic                     b_wait_full,
-    input  logic      [   SEQ_W-1:0] b_outstanding,
+    input logic [      1:0] bw_phase,
+    input logic [      1:0] bw_pop,
+    input logic [SEQ_W-1:0] b_last_taken,
+    input logic             b_busy,
+    input logic             b_wait_full,
+    input logic [SEQ_W-1:0] b_outstanding,
 
     output sdl_rtx_ev_t ev
 );
 
-  localparam int unsigned BF_WORDS = 4;
-  localparam int unsigned SLOT_W_LOCAL = 2;  // 0 to DP words
   localparam int unsigned FREE_W = LEN_W + 5;
   localparam int unsigned DP_SHIFT = $clog2(DP);
   localparam int unsigned IDX_W = DP > 1 ? $clog2(DP) : 1;
@@ -132,7 +117,6 @@ module sdl_rtx_frame
   } frame_t;
 
   frame_t             cur;  // frame whose start word has gone out
-  logic               align_pending;
   logic               cut_pending;
 
   // WINDOW AND SPACE
@@ -161,13 +145,6 @@ module sdl_rtx_frame
   // ABORT
   assign nack_act = nack_valid && nack_pol != pol;
   assign abort = nack_act || mask_change;
-
-  // OUTPUT STAGE
-  logic out_room;
-  logic load_en;
-  logic load;
-
-  assign load_en = out_room && link_up && !abort && !dll_reset;
 
   // CANDIDATE FRAME
   // The start word of the next frame, chosen in order: ALIGN after an abort, resends, FCT,
@@ -199,20 +176,20 @@ module sdl_rtx_frame
       cand.phase = PH_NONE;
       cand_word  = cw_word_crc8(CW_ALIGN, ALIGN_ABORT[7:0]);
     end else if (rs_active) begin
-      cand_valid = rs_frame_valid;
+      cand_valid = rs_frame.valid;
       cand.resend = 1'b1;
-      cand.vc = rs_vc;
-      cand.seq = rs_seq;
-      if (rs_fct) begin
+      cand.vc = rs_frame.vc;
+      cand.seq = rs_frame.seq;
+      if (rs_frame.fct) begin
         cand.kind = FK_FCT;
-        sfct = '{mult: rs_mult, vc: rs_vc, pol: pol, seq: rs_seq};
+        sfct = '{mult: rs_frame.mult, vc: rs_frame.vc, pol: pol, seq: rs_frame.seq};
         cand.crc = crc16_bits16(CRC16_INIT, sfct);
         cand_word = cw_word(CW_SFCT, sfct);
       end else begin
         cand.kind = FK_DATA;
         cand.phase = PH_PAYLOAD;
-        cand.len = rs_len;
-        sdf = '{zero: '0, vc: rs_vc, pol: pol, seq: rs_seq};
+        cand.len = rs_frame.len;
+        sdf = '{zero: '0, vc: rs_frame.vc, pol: pol, seq: rs_frame.seq};
         cand.crc = crc16_bits16(CRC16_INIT, sdf);
         cand_word = cw_word(CW_SDF, sdf);
       end
@@ -259,14 +236,12 @@ module sdl_rtx_frame
 
   // MAIN WORDS
   // Up to DP words of the current frame and at most one new start word, as if every slot
-  // were free. The scheduler below takes a prefix of them.
-  sdl_word_t [DP-1:0] main_word;
-  logic      [DP-1:0] main_valid;
-  logic      [DP-1:0] main_start;
-  logic      [DP-1:0] main_end;
-  logic      [DP-1:0] main_take;  // payload word from the VC buffer
-  logic      [DP-1:0] main_resend;  // payload word from the resend queue
-  frame_t             main_state                                         [DP+1];
+  // were free. The beat assembly takes a prefix of them.
+  logic   [DP-1:0] main_start;
+  logic   [DP-1:0] main_end;
+  logic   [DP-1:0] main_take;  // payload word from the VC buffer
+  logic   [DP-1:0] main_resend;  // payload word from the resend queue
+  frame_t          main_state                                         [DP+1];
 
   always_comb begin
     frame_t state;
@@ -281,7 +256,7 @@ module sdl_rtx_frame
     source_index = 0;
     main_state[0] = cur_eff;
     for (int k = 0; k < DP; k++) begin
-      main_word[k] = '0;
+      main_words[k] = '0;
       main_valid[k] = 1'b0;
       main_start[k] = 1'b0;
       main_end[k] = 1'b0;
@@ -298,7 +273,7 @@ module sdl_rtx_frame
         unique case (state.phase)
           PH_NONE: begin
             if (cand_valid && !start_used) begin
-              main_word[k] = cand_word;
+              main_words[k] = cand_word;
               main_valid[k] = 1'b1;
               main_start[k] = 1'b1;
               state = cand;
@@ -309,7 +284,7 @@ module sdl_rtx_frame
           end
           PH_PAYLOAD: begin
             if (source_ok) begin
-              main_word[k] = source_word;
+              main_words[k] = source_word;
               main_valid[k] = 1'b1;
               main_take[k] = !state.resend;
               main_resend[k] = state.resend;
@@ -324,7 +299,7 @@ module sdl_rtx_frame
             end
           end
           PH_END: begin
-            main_word[k]  = cw_word(CW_END, state.crc);
+            main_words[k] = cw_word(CW_END, state.crc);
             main_valid[k] = 1'b1;
             main_end[k]   = 1'b1;
             state.phase   = PH_NONE;
@@ -335,35 +310,10 @@ module sdl_rtx_frame
     end
   end
 
-  // SLOT ASSIGNMENT
-  // Each beat is filled with NACK, ACK and FULL words first, then broadcast words, then
-  // main words. Single words never split a broadcast frame. A broadcast frame starts only
-  // between data frame words, because one of the new polarity nested in an FCT or idle frame
-  // of the old polarity would end the far end's retry wait before that frame closes. After a
-  // NACK the ALIGN word goes first, so broadcast resends follow it.
-  logic                         nack_due;
-  logic                         ack_due;
-  logic                         full_due;
-  logic                         ack_last_b;
-  logic                         full_cond;
-  logic                         nack_sel;
-  logic                         ack_d_sel;
-  logic                         ack_b_sel;
-  logic                         full_sel;
-  logic      [SLOT_W_LOCAL-1:0] n_single;
-  logic      [SLOT_W_LOCAL-1:0] n_bcast;
-  logic      [SLOT_W_LOCAL-1:0] n_main;
-  logic      [SLOT_W_LOCAL-1:0] n_total;
-  sdl_word_t [          DP-1:0] beat_words;
-  logic      [          DP-1:0] beat_valid;
-  sdl_word_t                    single_word  [3];
-  logic      [SLOT_W_LOCAL-1:0] nack_pos;
-  logic      [SLOT_W_LOCAL-1:0] ack_pos;
-  logic      [SLOT_W_LOCAL-1:0] full_pos;
-
+  // FULL CONDITION
   // FULL also goes out while we idle with frames unacknowledged, so a lost trailing ACK is
   // answered again and the frames are released.
-  logic                         idle_unacked;
+  logic idle_unacked;
   assign idle_unacked = (cur.phase == PH_NONE || cur.kind == FK_SIF) && !align_pending
       && !rs_active && !fct_req.valid && !grant.valid && !b_busy
       && (d_outstanding != '0 || b_outstanding != '0);
@@ -372,104 +322,8 @@ module sdl_rtx_frame
       || b_wait_full || idle_unacked
       || ((32'(free_entries) << DP_SHIFT) < MAX_FRAME_WORDS && d_outstanding != '0);
 
-  always_comb begin
-    int unsigned             slots;
-    int unsigned             b_avail;
-    int unsigned             m_avail;
-    logic                    b_start_ok;
-    logic                    at_bcast_boundary;
-    logic                    single_ok;
-    logic        [IDX_W-1:0] b_index;
-    logic        [IDX_W-1:0] m_index;
-    slots = DP;
-    at_bcast_boundary = bw_phase == 2'd0;
-    // Single words wait while the ALIGN word of a NACK is due, so the resend starts sooner.
-    single_ok = load_en && at_bcast_boundary && !align_pending;
-    nack_sel = 1'b0;
-    ack_d_sel = 1'b0;
-    ack_b_sel = 1'b0;
-    full_sel = 1'b0;
-    single_word[0] = '0;
-    single_word[1] = '0;
-    single_word[2] = '0;
-    nack_pos = '0;
-    ack_pos = '0;
-    full_pos = '0;
-
-    // single words
-    if (single_ok && ack_req.nack_pending && nack_due) begin
-      nack_sel = 1'b1;
-      nack_pos = SLOT_W_LOCAL'(DP - slots);
-      single_word[0] = cw_word_crc8(CW_NACK, {ack_req.nack_pol, ack_req.nack_last_d});
-      slots = slots - 1;
-    end
-    if (single_ok && slots != 0 && ack_due && (ack_req.d_pending || ack_req.b_pending)) begin
-      if (ack_req.b_pending && (!ack_req.d_pending || !ack_last_b)) begin
-        ack_b_sel = 1'b1;
-        single_word[1] = cw_word_crc8(CW_ACK, {1'b1, ack_req.b_seq});
-      end else begin
-        ack_d_sel = 1'b1;
-        single_word[1] = cw_word_crc8(CW_ACK, {1'b0, ack_req.d_seq});
-      end
-      ack_pos = SLOT_W_LOCAL'(DP - slots);
-      slots   = slots - 1;
-    end
-    if (single_ok && slots != 0 && full_cond && full_due) begin
-      full_sel = 1'b1;
-      full_pos = SLOT_W_LOCAL'(DP - slots);
-      single_word[2] = cw_word_crc8(CW_FULL, 8'h00);
-      slots = slots - 1;
-    end
-    n_single = SLOT_W_LOCAL'(DP - slots);
-
-    // broadcast words
-    b_start_ok = !(cur.phase == PH_END && (cur.kind == FK_SIF || cur.kind == FK_FCT))
-        && !align_pending;
-    if (!load_en) begin
-      b_avail = 0;
-    end else if (b_start_ok) begin
-      b_avail = 32'(bw_count);
-    end else if (!at_bcast_boundary) begin
-      b_avail = BF_WORDS - 32'(bw_phase);
-    end else begin
-      b_avail = 0;
-    end
-    n_bcast = SLOT_W_LOCAL'(b_avail < slots ? b_avail : slots);
-    slots   = slots - 32'(n_bcast);
-
-    // main words
-    m_avail = 0;
-    for (int k = 0; k < DP; k++) begin
-      if (main_valid[k]) begin
-        m_avail = k + 1;
-      end
-    end
-    if (!load_en) begin
-      m_avail = 0;
-    end
-    n_main  = SLOT_W_LOCAL'(m_avail < slots ? m_avail : slots);
-    n_total = n_single + n_bcast + n_main;
-
-    // beat
-    for (int j = 0; j < DP; j++) begin
-      b_index = IDX_W'(j - 32'(n_single));
-      m_index = IDX_W'(j - 32'(n_single) - 32'(n_bcast));
-      beat_valid[j] = j < int'(n_total);
-      if (nack_sel && j == int'(nack_pos)) begin
-        beat_words[j] = single_word[0];
-      end else if ((ack_d_sel || ack_b_sel) && j == int'(ack_pos)) begin
-        beat_words[j] = single_word[1];
-      end else if (full_sel && j == int'(full_pos)) begin
-        beat_words[j] = single_word[2];
-      end else if (j < int'(n_single) + int'(n_bcast)) begin
-        beat_words[j] = bw_words[b_index];
-      end else begin
-        beat_words[j] = main_word[m_index];
-      end
-    end
-  end
-
-  assign load = load_en && n_total != '0;
+  // No broadcast frame starts inside an FCT or idle frame.
+  assign bcast_nest_ok = !(cur.phase == PH_END && (cur.kind == FK_SIF || cur.kind == FK_FCT));
 
   // CONSEQUENCES OF THE BEAT
   frame_t cur_next;
@@ -487,7 +341,7 @@ module sdl_rtx_frame
     take_count = '0;
     resend_count = '0;
     for (int k = 0; k < DP; k++) begin
-      if (k < int'(n_main)) begin
+      if (k < int'(main_count)) begin
         cur_next = main_state[k+1];
         start_taken = start_taken || main_start[k];
         if (main_end[k]) begin
@@ -513,28 +367,22 @@ module sdl_rtx_frame
   assign txb_take = load ? take_count : 2'd0;
   assign rs_frame_pop = load && start_taken && cand.resend;
   assign rs_pop = load ? resend_count : 2'd0;
-  assign bw_pop = load ? 2'(n_bcast) : 2'd0;
-  assign ack_sent.nack = load && nack_sel;
-  assign ack_sent.ack_d = load && ack_d_sel;
-  assign ack_sent.ack_b = load && ack_b_sel;
 
   // retry buffer writes
-  assign alloc_valid = grant_take || fct_take;
-  assign alloc_fct = cand_fct_new;
-  assign alloc_vc = cand.vc;
-  assign alloc_mult = fct_req.mult;
-  assign alloc_seq = d_next;
-  assign alloc_base = head;
-  assign wr_count_valid = txb_take != '0;
-  assign wr_count = txb_take;
-  assign wr_end = load && end_data_new;
-  assign wr_seq = end_state.seq;
-  assign wr_len = end_state.sent;
+  assign alloc.valid = grant_take || fct_take;
+  assign alloc.fct = cand_fct_new;
+  assign alloc.vc = cand.vc;
+  assign alloc.mult = fct_req.mult;
+  assign alloc.seq = d_next;
+  assign wr.count = txb_take;
+  assign wr.last = load && end_data_new;
+  assign wr.seq = end_state.seq;
+  assign wr.len = end_state.sent;
 
   logic rollback_now;
   assign rollback_now = (abort || dll_reset) && cur.kind == FK_DATA && !cur.resend
       && cur.phase != PH_NONE;
-  assign wr_abort = rollback_now;
+  assign wr.rollback = rollback_now;
 
   // VC BUFFER POINTER
   // The VC shown by the buffer follows the frame taking words, and otherwise the offered
@@ -636,7 +484,7 @@ module sdl_rtx_frame
           if (start_taken && cand.kind == FK_ALIGN) begin
             align_pending <= 1'b0;
           end
-          if (alloc_valid) begin
+          if (alloc.valid) begin
             d_next <= d_next + SEQ_W'(1);
           end
           if (grant_take) begin
@@ -654,36 +502,6 @@ module sdl_rtx_frame
     end
   end
 
-  // OUTPUT STAGE AND SPACING
-  sdl_rtx_out #(
-      .CFG(CFG)
-  ) u_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .tx_words(tx_words),
-      .tx_valid(tx_valid),
-      .tx_ready(tx_ready),
-      .mask_change(mask_change),
-      .link_up(link_up),
-      .dll_reset(dll_reset),
-      .load(load),
-      .beat_words(beat_words),
-      .beat_valid(beat_valid),
-      .beat_total(n_total),
-      .room(out_room),
-      .nack_sel(nack_sel),
-      .nack_pos(nack_pos),
-      .ack_sel(ack_d_sel || ack_b_sel),
-      .ack_b_sel(ack_b_sel),
-      .ack_pos(ack_pos),
-      .full_sel(full_sel),
-      .full_pos(full_pos),
-      .nack_due(nack_due),
-      .ack_due(ack_due),
-      .full_due(full_due),
-      .ack_last_b(ack_last_b)
-  );
-
   // EVENTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -692,7 +510,7 @@ module sdl_rtx_frame
       ev.ev_nack_rx <= nack_valid;
       ev.ev_episode <= nack_act && !dll_reset;
       ev.ev_frame_resent <= rs_frame_pop;
-      ev.ev_full_tx <= load && full_sel;
+      ev.ev_full_tx <= full_sent;
       ev.ev_lost_valid <= dll_reset;
       ev.lost_frames <= dll_reset ? d_outstanding + b_outstanding : '0;
     end
@@ -735,11 +553,6 @@ module sdl_rtx_frame
   assert property (@(posedge clk) disable iff (!rst_n)
       load && start_taken && cand.kind == FK_SIF |-> !b_busy)
   else $error("sdl_rtx_frame: idle frame started with a broadcast still to send");
-
-  a_align_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      align_pending |-> !ack_sent.nack && !ack_sent.ack_d && !ack_sent.ack_b && !full_sel)
-  else $error("sdl_rtx_frame: single word loaded ahead of the ALIGN word");
 
 `endif
 

@@ -1,6 +1,7 @@
 // Data retry buffer, D frame descriptors, cumulative release and resend fetch.
 module sdl_rtx_retry
   import sdl_pkg::*;
+  import sdl_rtx_pkg::*;
 #(
     parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
     localparam int unsigned DP = CFG.dp_words,
@@ -20,40 +21,25 @@ module sdl_rtx_retry
     input logic     [SEQ_W-1:0] nack_last_d,
     input sdl_ack_t             ack_rx,
     input logic     [SEQ_W-1:0] d_next,       // number of the next new D frame
-    input logic     [PTR_W-1:0] head,         // allocation pointer in entries
+    input logic     [PTR_W-1:0] head,         // allocation pointer, base of a new frame
 
     output logic [SEQ_W-1:0] acked,
     output logic [PTR_W-1:0] tail,
 
     // allocation at the start word of a new frame
-    input logic              alloc_valid,
-    input logic              alloc_fct,
-    input logic [  VC_W-1:0] alloc_vc,
-    input logic [MULT_W-1:0] alloc_mult,
-    input logic [ SEQ_W-1:0] alloc_seq,
-    input logic [ PTR_W-1:0] alloc_base,
+    input sdl_rtx_alloc_t alloc,
 
     // payload of a first transmission
-    input logic                  wr_count_valid,
-    input logic      [      1:0] wr_count,
-    input sdl_word_t [   DP-1:0] wr_words,
-    input logic                  wr_end,          // END sent: write the last partial entry
-    input logic                  wr_abort,
-    input logic      [SEQ_W-1:0] wr_seq,
-    input logic      [LEN_W-1:0] wr_len,
+    input sdl_rtx_write_t          wr,
+    input sdl_word_t      [DP-1:0] wr_words,
 
     // resend stream
-    output logic                     rs_active,
-    output logic                     rs_frame_valid,
-    output logic                     rs_fct,
-    output logic      [    VC_W-1:0] rs_vc,
-    output logic      [  MULT_W-1:0] rs_mult,
-    output logic      [   LEN_W-1:0] rs_len,
-    output logic      [   SEQ_W-1:0] rs_seq,
-    input  logic                     rs_frame_pop,
-    output sdl_word_t [      DP-1:0] rs_words,
-    output logic      [RQ_PTR_W-1:0] rs_count,
-    input  logic      [         1:0] rs_pop
+    output logic                           rs_active,
+    output sdl_rtx_resend_t                rs_frame,
+    input  logic                           rs_frame_pop,
+    output sdl_word_t       [      DP-1:0] rs_words,
+    output logic            [RQ_PTR_W-1:0] rs_count,
+    input  logic            [         1:0] rs_pop
 );
 
   localparam int unsigned DESC_DEPTH = 64;  // D window plus one
@@ -95,9 +81,9 @@ module sdl_rtx_retry
       .WIDTH($bits(desc_t))
   ) u_desc_ram (
       .clk  (clk),
-      .we   (alloc_valid),
-      .waddr(alloc_seq[DESC_IDX_W-1:0]),
-      .wdata({alloc_fct, alloc_vc, alloc_mult, alloc_base}),
+      .we   (alloc.valid),
+      .waddr(alloc.seq[DESC_IDX_W-1:0]),
+      .wdata({alloc.fct, alloc.vc, alloc.mult, head}),
       .re   (desc_re),
       .raddr(desc_raddr),
       .rdata(desc_rdata)
@@ -108,9 +94,9 @@ module sdl_rtx_retry
       .WIDTH(LEN_W)
   ) u_len_ram (
       .clk  (clk),
-      .we   (wr_end),
-      .waddr(wr_seq[DESC_IDX_W-1:0]),
-      .wdata(wr_len),
+      .we   (wr.last),
+      .waddr(wr.seq[DESC_IDX_W-1:0]),
+      .wdata(wr.len),
       .re   (desc_re),
       .raddr(desc_raddr),
       .rdata(len_rdata)
@@ -121,9 +107,9 @@ module sdl_rtx_retry
       .WIDTH(PTR_W)
   ) u_base_ram (
       .clk  (clk),
-      .we   (alloc_valid),
-      .waddr(alloc_seq[DESC_IDX_W-1:0]),
-      .wdata(alloc_base),
+      .we   (alloc.valid),
+      .waddr(alloc.seq[DESC_IDX_W-1:0]),
+      .wdata(head),
       .re   (base_re),
       .raddr(base_raddr),
       .rdata(base_rdata)
@@ -213,7 +199,7 @@ module sdl_rtx_retry
   logic in_end;
   logic in_abort;
 
-  assign alloc_data = alloc_valid && !alloc_fct;
+  assign alloc_data = alloc.valid && !alloc.fct;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,11 +211,11 @@ module sdl_rtx_retry
       in_abort <= 1'b0;
     end else begin
       in_alloc_data <= alloc_data && !flush;
-      in_base <= alloc_base[ADDR_W-1:0];
-      in_count_valid <= wr_count_valid && !flush;
-      in_count <= wr_count;
-      in_end <= wr_end && !flush;
-      in_abort <= wr_abort;
+      in_base <= head[ADDR_W-1:0];
+      in_count_valid <= wr.count != '0 && !flush;
+      in_count <= wr.count;
+      in_end <= wr.last && !flush;
+      in_abort <= wr.rollback;
     end
   end
 
@@ -351,12 +337,14 @@ module sdl_rtx_retry
   // head of the frame queue, offered once its fetch has begun
   record_t head_rec;
   assign head_rec = records[fq_rd[FQ_PTR_W-2:0]];
-  assign rs_frame_valid = fq_rd != fq_wr && (fq_rd != fq_fetch || cursor_active);
-  assign rs_fct = head_rec.fct;
-  assign rs_vc = head_rec.vc;
-  assign rs_mult = head_rec.mult;
-  assign rs_len = head_rec.len;
-  assign rs_seq = head_rec.seq;
+  assign rs_frame = '{
+          valid: fq_rd != fq_wr && (fq_rd != fq_fetch || cursor_active),
+          fct: head_rec.fct,
+          vc: head_rec.vc,
+          mult: head_rec.mult,
+          len: head_rec.len,
+          seq: head_rec.seq
+      };
   assign rs_active = read_seq != d_next || desc_pending || fq_wr != fq_rd;
 
   always_comb begin
@@ -370,6 +358,7 @@ module sdl_rtx_retry
   assign unused_record_fields = ^{fetch_rec.vc, fetch_rec.mult, fetch_rec.seq, head_rec.base};
   assign rs_count = rq_count;
 
+  // RELEASE STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acked <= SEQ_LAST_INIT;
@@ -377,34 +366,11 @@ module sdl_rtx_retry
       tail_pending <= 1'b0;
       tail_from_ram <= 1'b0;
       tail_hold <= '0;
-      read_seq <= '0;
-      desc_pending <= 1'b0;
-      desc_seq <= '0;
-      fq_wr <= '0;
-      fq_rd <= '0;
-      fq_fetch <= '0;
-      cursor_active <= 1'b0;
-      cursor_addr <= '0;
-      cursor_left <= '0;
-      read_pending <= 1'b0;
-      read_words <= '0;
-      rq_wr <= '0;
-      rq_rd <= '0;
     end else if (flush) begin
       acked <= SEQ_LAST_INIT;
       tail <= '0;
       tail_pending <= 1'b0;
-      read_seq <= '0;
-      desc_pending <= 1'b0;
-      fq_wr <= '0;
-      fq_rd <= '0;
-      fq_fetch <= '0;
-      cursor_active <= 1'b0;
-      read_pending <= 1'b0;
-      rq_wr <= '0;
-      rq_rd <= '0;
     end else begin
-      // release
       acked <= acked_next;
       tail_pending <= release_valid;
       tail_from_ram <= base_re;
@@ -412,56 +378,62 @@ module sdl_rtx_retry
       if (tail_pending) begin
         tail <= tail_from_ram ? base_rdata : tail_hold;
       end
+    end
+  end
 
-      if (rewind) begin
+  // FETCH STATE
+  // A flush and every rewind empty the queues and restart the descriptor cursor.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_seq <= '0;
+      desc_seq <= '0;
+      {desc_pending, cursor_active, read_pending} <= '0;
+      {fq_wr, fq_rd, fq_fetch, rq_wr, rq_rd} <= '0;
+      cursor_addr <= '0;
+      cursor_left <= '0;
+      read_words <= '0;
+    end else if (flush || rewind) begin
+      read_seq <= flush ? '0 : acked_next + SEQ_W'(1);
+      {desc_pending, cursor_active, read_pending} <= '0;
+      {fq_wr, fq_rd, fq_fetch, rq_wr, rq_rd} <= '0;
+    end else begin
+      // descriptors
+      // Outside a resend the read pointer follows the allocation, so nothing is fetched.
+      desc_pending <= desc_re;
+      if (alloc.valid) begin
+        read_seq <= alloc.seq + SEQ_W'(1);
+      end else if (desc_behind) begin
         read_seq <= acked_next + SEQ_W'(1);
-        desc_pending <= 1'b0;
-        fq_wr <= '0;
-        fq_rd <= '0;
-        fq_fetch <= '0;
-        cursor_active <= 1'b0;
-        read_pending <= 1'b0;
-        rq_wr <= '0;
-        rq_rd <= '0;
-      end else begin
-        // descriptors
-        // Outside a resend the read pointer follows the allocation, so nothing is fetched.
-        desc_pending <= desc_re;
-        if (alloc_valid) begin
-          read_seq <= alloc_seq + SEQ_W'(1);
-        end else if (desc_behind) begin
-          read_seq <= acked_next + SEQ_W'(1);
-        end else if (desc_re) begin
-          read_seq <= read_seq + SEQ_W'(1);
-        end
-        if (desc_re) begin
-          desc_seq <= read_seq;
-        end
-        if (desc_pending) begin
-          fq_wr <= fq_wr + FQ_PTR_W'(1);
-        end
-        if (rs_frame_pop) begin
-          fq_rd <= fq_rd + FQ_PTR_W'(1);
-        end
-
-        // words
-        if (fetch_skip) begin
-          fq_fetch <= fq_fetch + FQ_PTR_W'(1);
-        end else if (ram_re) begin
-          if (fetch_left == fetch_words) begin
-            cursor_active <= 1'b0;
-            fq_fetch <= fq_fetch + FQ_PTR_W'(1);
-          end else begin
-            cursor_active <= 1'b1;
-          end
-          cursor_addr <= fetch_addr + ADDR_W'(1);
-          cursor_left <= fetch_left - fetch_words;
-        end
-        read_pending <= ram_re;
-        read_words <= 2'(fetch_words);
-        rq_wr <= rq_wr + (read_pending ? RQ_PTR_W'(read_words) : '0);
-        rq_rd <= rq_rd + RQ_PTR_W'(rs_pop);
+      end else if (desc_re) begin
+        read_seq <= read_seq + SEQ_W'(1);
       end
+      if (desc_re) begin
+        desc_seq <= read_seq;
+      end
+      if (desc_pending) begin
+        fq_wr <= fq_wr + FQ_PTR_W'(1);
+      end
+      if (rs_frame_pop) begin
+        fq_rd <= fq_rd + FQ_PTR_W'(1);
+      end
+
+      // words
+      if (fetch_skip) begin
+        fq_fetch <= fq_fetch + FQ_PTR_W'(1);
+      end else if (ram_re) begin
+        if (fetch_left == fetch_words) begin
+          cursor_active <= 1'b0;
+          fq_fetch <= fq_fetch + FQ_PTR_W'(1);
+        end else begin
+          cursor_active <= 1'b1;
+        end
+        cursor_addr <= fetch_addr + ADDR_W'(1);
+        cursor_left <= fetch_left - fetch_words;
+      end
+      read_pending <= ram_re;
+      read_words <= 2'(fetch_words);
+      rq_wr <= rq_wr + (read_pending ? RQ_PTR_W'(read_words) : '0);
+      rq_rd <= rq_rd + RQ_PTR_W'(rs_pop);
     end
   end
 
@@ -509,7 +481,7 @@ module sdl_rtx_retry
       abort_seen <= 1'b0;
       abort_seen_late <= 1'b0;
     end else begin
-      abort_seen <= wr_abort;
+      abort_seen <= wr.rollback;
       abort_seen_late <= abort_seen;
     end
   end
@@ -537,7 +509,7 @@ module sdl_rtx_retry
   else $error("sdl_rtx_retry: resend pop beyond the queue");
 
   a_pop_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_frame_pop |-> rs_frame_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rs_frame_pop |-> rs_frame.valid)
   else $error("sdl_rtx_retry: resend frame popped while none offered");
 
   // A descriptor is read only for a frame still held.
@@ -547,12 +519,12 @@ module sdl_rtx_retry
   else $error("sdl_rtx_retry: descriptor fetch outside the window");
 
   a_alloc_order :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> alloc_seq == d_next)
+  assert property (@(posedge clk) disable iff (!rst_n) alloc.valid |-> alloc.seq == d_next)
   else $error("sdl_rtx_retry: frame allocated out of order");
 
   a_end_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_end |-> (wr_seq - acked) != '0 && (wr_seq - acked) <= d_next - acked - SEQ_W'(1))
+      wr.last |-> (wr.seq - acked) != '0 && (wr.seq - acked) <= d_next - acked - SEQ_W'(1))
   else $error("sdl_rtx_retry: END of a frame outside the window");
 
   a_one_write :
