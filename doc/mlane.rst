@@ -308,13 +308,14 @@ lane level with the others, where a slip would move the others further ahead.
 Both marks last until the next column action. The receive side testbench
 (``dv/unit/lane/tb_sdl_mlane_rx.sv``) runs an early and a late lane, alone and with each
 of these damaged words, and checks that every data column after the ALIGN column arrives
-whole and in order. In a data column the lanes of the receive
-mask are taken in ascending lane order. Fill words are removed. An error word or an ALIGN
-word in a data column is sent as an error word with the lane's word. Other words are sent
-unchanged. A data column in which a lane of the receive mask is not Active or is stalled
-is replaced by one error word with zero data, so the lanes that do deliver can work off
-their backlog at one column a cycle. A column is popped only when the output queue has room for
-NL + 1 words.
+whole and in order.
+
+In a data column the lanes of the receive mask are taken in ascending lane order. Fill
+words are removed. An error word or an ALIGN word in a data column is sent as an error
+word with the lane's word. Other words are sent unchanged. A data column in which a lane
+of the receive mask is not Active or is stalled is replaced by one error word with zero
+data, so the lanes that do deliver can work off their backlog at one column a cycle. A
+column is popped only when the output queue has room for NL + 1 words.
 
 A reading lane is stalled when it has no head word while another reading lane holds 14 or
 more words, outside a wait, slip or release. It then gives error words until the next
