@@ -56,7 +56,7 @@ elab:
 test: test-lane test-dll test-top test-large
 
 # the testbench binaries, which can be built in parallel with make -j5 tbs
-tbs: $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_large/Vsdl_tb_top \
+tbs: $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_large/Vsdl_tb_top \
      $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll
 
 $(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb.f)
@@ -83,9 +83,17 @@ $(BUILD)/tb_lane/Vtb_sdl_lane: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lan
 	  --top-module tb_sdl_lane -o Vtb_sdl_lane > $(BUILD)/tb_lane/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb_lane/build.log; exit 1)
 
-test-lane: $(BUILD)/tb_lane/Vtb_sdl_lane
+$(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/*)
+	@mkdir -p $(BUILD)/tb_mlane_rx
+	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_mlane_rx -F $(RTL_F) -F dv/unit/lane/mlane_rx_tb.f \
+	  --top-module tb_sdl_mlane_rx -o Vtb_sdl_mlane_rx > $(BUILD)/tb_mlane_rx/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/tb_mlane_rx/build.log; exit 1)
+
+test-lane: $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx
 	$(BUILD)/tb_lane/Vtb_sdl_lane +SEED=1 | tee $(BUILD)/tb_lane/run.log
 	@grep -q "^0 failed\|, 0 failed" $(BUILD)/tb_lane/run.log
+	$(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx +SEED=1 | tee $(BUILD)/tb_mlane_rx/run.log
+	@grep -q "^0 failed\|, 0 failed" $(BUILD)/tb_mlane_rx/run.log
 
 DLL_TB_F := dv/unit/dll/dll_tb.f
 
