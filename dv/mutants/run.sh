@@ -5,6 +5,7 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
+equivalent=dv/mutants/equivalent.tsv
 out=${MUTANT_DIR:-build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
 time_limit=${MUTANT_TIME_LIMIT:-600}
@@ -13,6 +14,7 @@ tb_flags=${TB_FLAGS:?TB_FLAGS must come from the Makefile}
 units=${*:-all}
 
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
 
 # One mutant: copy, apply, build, run, and a verdict line in its own folder.
 run_one() {
@@ -74,14 +76,43 @@ run_one() {
   else
     verdict="KILLED by a test check"
   fi
+  if [ "$verdict" = SURVIVED ] && [ -f "$equivalent" ]; then
+    local module
+    module=$(awk -F'\t' -v i="$id" '$1 == i { print $2 }' "$equivalent")
+    [ -n "$module" ] && verdict=$(prove_equivalent "$dir" "$module")
+  fi
   echo "$verdict" > "$dir/verdict"
+}
+
+# A survivor listed as equivalent is compared with the original module by eqy.
+prove_equivalent() {
+  local dir=$1 module=$2
+  cat > "$dir/equiv.eqy" << END
+[gold]
+read_slang -F $PWD/rtl/sdl.f --top $module
+prep -top $module
+
+[gate]
+read_slang -F $dir/rtl/sdl.f --top $module
+prep -top $module
+
+[strategy sat]
+use sat
+depth 1
+END
+  if (cd "$dir" && timeout "$time_limit" eqy -f equiv.eqy > equiv.log 2>&1) &&
+    grep -q "DONE (PASS" "$dir/equiv/logfile.txt" 2> /dev/null; then
+    echo "EQUIVALENT (eqy)"
+  else
+    echo "SURVIVED (eqy found no equivalence)"
+  fi
 }
 
 # RUN THE SELECTED ROWS SIDE BY SIDE
 ids=()
 while IFS=$'\t' read -r id unit class file line old new test; do
   case "$id" in '#'* | id | '') continue ;; esac
-  if [ "$units" != all ] && ! echo " $units " | grep -q " $unit "; then continue; fi
+  if [ "$units" != all ] && ! echo " $units " | grep -q " $unit \| $id "; then continue; fi
   ids+=("$id")
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   run_one "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test" &
@@ -95,7 +126,7 @@ for id in "${ids[@]}"; do
   verdict=$(cat "$out/$id/verdict" 2> /dev/null || echo "NO RESULT")
   row=$(awk -F'\t' -v i="$id" '$1 == i { print $2 "\t" $4 ":" $5 "\t" $8 }' "$table")
   note=""
-  if [[ "$verdict" == KILLED* ]]; then
+  if [[ "$verdict" == KILLED* ]] || [[ "$verdict" == EQUIVALENT* ]]; then
     killed=$((killed + 1))
   elif [ -f "$waived" ] && awk -F'\t' -v i="$id" '$1 == i { f = 1 } END { exit !f }' "$waived"; then
     note=" (waived, see $waived)"
@@ -104,5 +135,5 @@ for id in "${ids[@]}"; do
   fi
   printf '%s\t%s\t%s%s\n' "$id" "$row" "$verdict" "$note"
 done
-echo "${#ids[@]} mutants, $killed killed, $bad neither killed nor waived"
+echo "${#ids[@]} mutants, $killed killed or shown equivalent, $bad neither killed, equivalent nor waived"
 [ ${#ids[@]} -gt 0 ] && [ $bad -eq 0 ]
