@@ -59,6 +59,18 @@ model also has:
   meanwhile, and ``rx_clk`` can be set to stop.
 - Single bit flips at a chosen receive cycle and bit, bursts of adjacent bits, one flip
   at a random bit on request, and random single flips at a set rate.
+- Stuck data: ``rx_data`` held at a set value while ``rx_clk`` runs and ``rx_los`` stays
+  low, as from a PHY that has lost the far transmitter without noticing.
+- Rewriting of control words: the transmit symbols are decoded on their way into the
+  cable, and the parameter field of the next control words of a chosen type is replaced
+  by a set value. Every later symbol of that lane is then encoded again at the cable's
+  own running disparity, so the crafted word and everything after it are valid code.
+
+Per-lane skew is set with the delay of each lane's cable before power-up. The stuck data
+and rewrite controls are variables inside the cable, set through ``cable_stuck``,
+``cable_replace_type``, ``cable_replace_param`` and ``cable_replace_requests`` in
+``sdl_tb_top`` and copied on the falling edge of the sending clock, so that all lanes of
+one direction take a request at the same rising edge.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -191,17 +203,110 @@ test name and seed. A watchdog fails a test that runs past its cycle limit
 
 The tests that fail are listed in ``dv/tests/cases/known_fail.list`` with their reason.
 
+Multi-lane tests
+~~~~~~~~~~~~~~~~
+
+These tests are in ``dv/tests/lane_tests.svh`` and run in the large build (4 lanes, 8 VCs)
+from ``dv/tests/cases/large.list``. ``traffic_mixed``, ``align_empty`` and ``dll_fresh``
+also run in the small build. Every VC and both broadcast ports stay under the reference
+model, so each test also checks that nothing is lost, duplicated or reordered, and the
+wire monitors keep checking both transmit streams.
+
+We count retry episodes per direction as the polarity flips on the sending end's stream,
+because a receiver's NACK with a new polarity is what flips it. Lane masks are read from
+LINK_STATUS at both ends, and a test that expects a mask polls until it appears or a limit
+passes. While a lane fault is held, a watcher fails the test if either end sends an ALIGN
+column with an empty mask (the link went down) or if a lane that should stay up stops
+carrying link words. Settings come from plusargs, listed with each test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``traffic_mixed``
+     - 50,000 cycles of traffic on every VC with its own sink readiness (5 % to 100 %),
+       gap and packet sizes (1 to 2,000 bytes), frequent broadcasts into a sink that is
+       ready 20 % of the time
+     - at least 10 packets delivered on every VC in both directions and at least 20
+       broadcasts each way
+   * - ``skew`` (``+SKEW=n``)
+     - n words of skew between the lanes, spread over lanes 0 to 3 from A to B and over
+       lanes 3 to 0 from B to A (0 to 8 words), then 20,000 cycles of traffic
+     - every lane in both masks, no retry episode, traffic in both directions
+   * - ``lane_loss`` (``+FAULT``, ``+DIRECTION``, ``+LANE``)
+     - a lane fails in one direction while a data frame is on it, by loss of signal
+       (``los``), by a pulled cable with its clock stopped (``disconnect``) or by the
+       receive reset of the receiving end (``rx_reset``), held for 3,000 cycles, then
+       removed
+     - the lane leaves both masks, exactly one retry episode in the broken direction and
+       none in the other, traffic continues, the lane rejoins within 60,000 cycles with
+       no further episode
+   * - ``degrade``
+     - lanes pulled in both directions one after another (order from the seed) until one
+       is left, each in the middle of a data frame, then all plugged back in
+     - masks follow every step, at most one episode per direction for each lane lost,
+       traffic at every width, all lanes back with no episode
+   * - ``standby`` (``+LANE``)
+     - end A clears Lane_Start and AutoStart of one lane under traffic, holds it for
+       5,000 cycles, then sets Lane_Start again
+     - LANE_STATUS shows Disabled, then Active, the lane leaves and rejoins both masks, at
+       most one episode per direction when it leaves, none when it rejoins
+   * - ``lane_rejoin`` (``+LANES_OFF=mask``)
+     - the lanes of the mask are held off at both ends from reset, the link carries
+       traffic on the others, then the lanes are started
+     - the lanes join both masks under traffic with no retry episode in the whole test
+   * - ``align_empty`` (``+ALIGN_LANES=mask``)
+     - the next ALIGN column from A is rewritten on the lanes of the mask into an ALIGN
+       with an empty mask and a good CRC-8 (default every lane)
+     - B does not adopt it: one episode from A to B, none back, STRIPE_ERR at B counts,
+       both masks keep every lane and no lane leaves Active
+   * - ``dll_fresh``
+     - traffic, drained, then a core reset of A. Each A to B lane is cut just before
+       A's first non-INIT word would leave the cable, so A's link comes up on B's words
+       while B's never does. The cable is restored after 2,000 cycles (up to four
+       attempts until this case is reached)
+     - A sent frames and B none in the cut window, PEER_RESET at B counts at the next
+       link-up, the link comes up on every lane, traffic resumes and drains
+   * - ``stuck_lane`` (``+DIRECTION``, ``+LANE``)
+     - one lane receives all zeros with its clock running and no LOS, for 5,000 cycles
+     - LANE_BUCKET_OVF counts at the receiving end, the lane leaves both masks, the link
+       stays up and carries traffic, and the lane rejoins after the fault. The episodes
+       are printed, not checked, because the lane delivers error words until its
+       bucket overflows
+   * - ``latency`` (``+PACKETS=n``)
+     - every cable delay set to zero, single-beat packets of 1 to 8 bytes one at a time on
+       a random VC, alternating direction, with 20 to 400 idle cycles between them
+     - the worst case from the accepting edge of the ``tlast`` beat to the rise of
+       ``tvalid`` at the far port, minus the configured cable delay, is at most 48 core
+       cycles, and every packet gives a sample
+   * - ``throughput``
+     - all VCs saturated in both directions (packets of 256 to 2,048 bytes, sinks always
+       ready)
+     - payload bytes delivered at the far ports over 20,000 cycles, printed, and above
+       zero and at most the line rate of 8 bytes a cycle
+   * - ``throughput_100m``
+     - the 100 m cable, first VC7 alone saturated from A to B, then every VC
+     - as ``throughput``, for each of the two phases
+
+The latency figure keeps the cable model's own output register and recovered clock
+phase, under two cycles, because only the configured delay is subtracted. Latency and
+payload are measured by ``dv/tb/sdl_tb_port_probe.sv``, one instance per direction, which
+watches the ports only.
+
 Not yet covered
 ~~~~~~~~~~~~~~~
 
 - Error injection beyond single flips: bursts, flips aimed at a given word, lost
   NACKs, a second error during a resend and the design review cases.
-- The large build (4 lanes, 64-bit datapath, 8 VCs) has no test list of its own and is
-  not part of ``make test``. The small list runs on it with ``BUILD_SMALL=0``. Lane skew,
-  the loss of one lane of several and Standby have no tests yet.
+- Multi-lane: a ppm offset between the lanes of one direction (every lane follows the
+  sender's core clock), skew above 8 words, and a lane that fails during the link-up
+  handshake.
 - The arbiter's choice of each frame, the slot table and the bandwidth credit limits. The
   model predicts packet streams, not frame order.
-- The four requirement targets are not measured.
+- The retry, broadcast, slot and share targets are not measured. The latency target is
+  measured by ``latency`` (see `Multi-lane tests`_).
 - The reset port checks sample at clock edges only, from the third edge after power-up,
   because a register with an asynchronous reset takes its reset value only at the first
   clock edge when the reset is low from time zero.

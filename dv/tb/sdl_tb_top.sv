@@ -566,6 +566,101 @@ module sdl_tb_top #(
     end
   end
 
+  // LANE FAULTS AND PORT PROBES
+  // The cable's fault controls are copied in on the falling edge of its transmit clock, so
+  // every lane of one direction sees a request at the same rising edge.
+  bit cable_stuck[ENDS][NL];
+  logic [7:0] cable_replace_type[ENDS][NL];
+  logic [15:0] cable_replace_param[ENDS][NL];
+  int unsigned cable_replace_requests[ENDS][NL];
+  int unsigned cable_replaced[ENDS][NL];
+
+  initial begin
+    for (int d = 0; d < ENDS; d++) begin
+      for (int l = 0; l < NL; l++) begin
+        cable_stuck[d][l] = 0;
+        cable_replace_type[d][l] = '0;
+        cable_replace_param[d][l] = '0;
+        cable_replace_requests[d][l] = 0;
+        cable_replaced[d][l] = 0;
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NL; l++) begin : g_lane_faults
+    always @(negedge clk_a) begin
+      g_lane[l].u_cable_ab.stuck = cable_stuck[0][l];
+      g_lane[l].u_cable_ab.replace_type = cable_replace_type[0][l];
+      g_lane[l].u_cable_ab.replace_param = cable_replace_param[0][l];
+      g_lane[l].u_cable_ab.replace_requests = cable_replace_requests[0][l];
+      cable_replaced[0][l] = g_lane[l].u_cable_ab.replaced;
+    end
+
+    always @(negedge clk_b) begin
+      g_lane[l].u_cable_ba.stuck = cable_stuck[1][l];
+      g_lane[l].u_cable_ba.replace_type = cable_replace_type[1][l];
+      g_lane[l].u_cable_ba.replace_param = cable_replace_param[1][l];
+      g_lane[l].u_cable_ba.replace_requests = cable_replace_requests[1][l];
+      cable_replaced[1][l] = g_lane[l].u_cable_ba.replaced;
+    end
+  end
+
+  // Set while the last word decoded on a lane was neither an INIT word nor LOS or STANDBY,
+  // which is what the far lane takes as proof that this lane is Active.
+  logic [NL-1:0] link_words_a = '0;
+  logic [NL-1:0] link_words_b = '0;
+
+  function automatic bit is_lane_word(input sdl_word_t w);
+    if (!is_cw(w)) return 0;
+    return cw_of(w.data) inside {CW_INIT1, CW_INIT2, CW_INIT3, CW_LOS, CW_STANDBY};
+  endfunction
+
+  always @(posedge clk_a) begin
+    for (int l = 0; l < NL; l++) begin
+      if (tx_en_a[l] !== 1'b1) link_words_a[l] <= 1'b0;
+      else if (word_valid_a[l] === 1'b1 && !word_err_a[l])
+        link_words_a[l] <= !is_lane_word(word_a[l]);
+    end
+  end
+
+  always @(posedge clk_b) begin
+    for (int l = 0; l < NL; l++) begin
+      if (tx_en_b[l] !== 1'b1) link_words_b[l] <= 1'b0;
+      else if (word_valid_b[l] === 1'b1 && !word_err_b[l])
+        link_words_b[l] <= !is_lane_word(word_b[l]);
+    end
+  end
+
+  sdl_tb_port_probe #(
+      .NV(NV),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .CLOCK_PERIOD_PS(CLOCK_PERIOD_PS),
+      .NAME("a_to_b")
+  ) u_probe_ab (
+      .src_clk(clk_a),
+      .s_axis_req(s_axis_req_a),
+      .s_axis_rsp(s_axis_rsp_a),
+      .dst_clk(clk_b),
+      .m_axis_req(m_axis_req_b),
+      .m_axis_rsp(m_axis_rsp_b)
+  );
+
+  sdl_tb_port_probe #(
+      .NV(NV),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .CLOCK_PERIOD_PS(CLOCK_PERIOD_PS),
+      .NAME("b_to_a")
+  ) u_probe_ba (
+      .src_clk(clk_b),
+      .s_axis_req(s_axis_req_b),
+      .s_axis_rsp(s_axis_rsp_b),
+      .dst_clk(clk_a),
+      .m_axis_req(m_axis_req_a),
+      .m_axis_rsp(m_axis_rsp_a)
+  );
+
   // WATCHDOG
   longint unsigned cycle_count = 0;
 

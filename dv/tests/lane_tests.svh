@@ -1,7 +1,839 @@
 // Multi-lane tests: skew, lane loss, degradation, rejoin and Standby, included in sdl_tb_top.
+
+// REGISTERS
+localparam logic [11:0] REG_LANE_BUCKET_OVF = 12'h110;
+localparam logic [11:0] REG_STRIPE_ERR = 12'h210;
+localparam logic [11:0] REG_ALIGN_ERR = 12'h214;
+localparam logic [11:0] REG_RETRY_RX = 12'h224;
+localparam logic [11:0] REG_PEER_RESET = 12'h234;
+localparam int unsigned TX_MASK_LSB = 8;
+localparam int unsigned RX_MASK_LSB = 12;
+
+// LINE CONSTANTS
+localparam logic [7:0] ALIGN_TYPE = 8'hC2;  // D2.6
+localparam logic [NL-1:0] ALL_LANES = '1;
+localparam int unsigned LATENCY_TARGET = 48;  // core cycles
+localparam real LINE_BYTES_PER_CYCLE = 8.0;  // four lanes of one word every two cycles
+localparam real CORE_GHZ = 0.3125;
+
+typedef enum int unsigned {
+  FAULT_LOS,
+  FAULT_DISCONNECT,
+  FAULT_RX_RESET,
+  FAULT_STUCK
+} lane_fault_e;
+
+// SETTINGS FROM PLUSARGS
+function automatic int unsigned plusarg_or(input string name, input int unsigned fallback);
+  int unsigned value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  return fallback;
+endfunction
+
+function automatic lane_fault_e fault_plusarg();
+  string text;
+  if (!$value$plusargs("FAULT=%s", text)) return FAULT_LOS;
+  tb_note($sformatf("fault kind %s", text));
+  case (text)
+    "los": return FAULT_LOS;
+    "disconnect": return FAULT_DISCONNECT;
+    "rx_reset": return FAULT_RX_RESET;
+    "stuck": return FAULT_STUCK;
+    default: tb_error($sformatf("unknown +FAULT=%s", text));
+  endcase
+  return FAULT_LOS;
+endfunction
+
+function automatic string direction_name(input int unsigned direction);
+  return direction == 0 ? "a_to_b" : "b_to_a";
+endfunction
+
+// Episodes of one direction are the polarity flips on the sending end's stream.
+function automatic int unsigned episodes(input int unsigned direction);
+  return direction == 0 ? u_link_a.polarity_flips : u_link_b.polarity_flips;
+endfunction
+
+function automatic int unsigned delivered(input int unsigned direction);
+  return direction == 0 ? u_score_ab.delivered() : u_score_ba.delivered();
+endfunction
+
+// TRAFFIC
+// Long packets on every VC keep most data frames at 64 words. VC0 has the highest priority
+// and stays light.
+task automatic lane_traffic();
+  set_traffic(1, 600, 5, 90);
+  source_gap[0][0] = 80;
+  source_gap[1][0] = 80;
+  for (int e = 0; e < ENDS; e++) begin
+    bc_enable[e] = 1;
+    bc_gap[e] = 95;
+    bc_ready[e] = 80;
+  end
+endtask
+
+// LINK WATCH
+// While set, both ends must keep a lane in their transmit mask, and the lanes named in
+// lanes_kept must stay Active on the wire in both directions.
+bit link_watch_on = 0;
+logic [NL-1:0] lanes_kept = '0;
+int unsigned link_watch_faults = 0;
+
+initial begin
+  forever begin
+    @(posedge clk_a);
+    if (link_watch_on && link_watch_faults < 5) begin
+      if ((u_link_a.align_columns > 0 && u_link_a.align_mask[NL-1:0] == 0) ||
+          (u_link_b.align_columns > 0 && u_link_b.align_mask[NL-1:0] == 0)) begin
+        link_watch_faults++;
+        tb_error("an end sent an ALIGN column with an empty mask, the link went down");
+      end
+      if ((lane_active_a & lanes_kept) != lanes_kept ||
+          (lane_active_b & lanes_kept) != lanes_kept) begin
+        link_watch_faults++;
+        tb_error($sformatf(
+                 "lanes left Active: a %b, b %b, expected %b kept",
+                 lane_active_a,
+                 lane_active_b,
+                 lanes_kept
+                 ));
+      end
+    end
+  end
+end
+
+// Both ends must show the link up with the given transmit and receive masks.
+task automatic wait_masks(input logic [NL-1:0] expected, input int unsigned limit,
+                          input string what);
+  logic [31:0] status_a;
+  logic [31:0] status_b;
+  longint unsigned start = cycle_count;
+  forever begin
+    fork
+      read_register(0, REG_LINK_STATUS, status_a);
+      read_register(1, REG_LINK_STATUS, status_b);
+    join
+    if (status_a[0] && status_b[0] && status_a[TX_MASK_LSB+:NL] == expected &&
+        status_b[TX_MASK_LSB+:NL] == expected && status_a[RX_MASK_LSB+:NL] == expected &&
+        status_b[RX_MASK_LSB+:NL] == expected) begin
+      tb_note($sformatf(
+              "masks %b at both ends %0d cycles after %s", expected, cycle_count - start, what));
+      return;
+    end
+    if (cycle_count - start > longint'(limit)) begin
+      tb_error($sformatf(
+               "%s: LINK_STATUS a %08x, b %08x after %0d cycles, expected masks %b",
+               what,
+               status_a,
+               status_b,
+               limit,
+               expected
+               ));
+      return;
+    end
+    cycles(40);
+  end
+endtask
+
+// Error counters of one end's receiver, printed when an episode count is wrong.
+task automatic report_counters(input int unsigned which);
+  string names[7] = '{
+      "CRC_ERR",
+      "SEQ_ERR",
+      "FRAME_ERR",
+      "CODE_ERR",
+      "STRIPE_ERR",
+      "ALIGN_ERR",
+      "RETRY_RX"
+  };
+  logic [11:0] addresses[7] = '{
+      12'h200,
+      12'h204,
+      12'h208,
+      12'h20C,
+      REG_STRIPE_ERR,
+      REG_ALIGN_ERR,
+      REG_RETRY_RX
+  };
+  string text = "";
+  int unsigned value;
+  for (int i = 0; i < 7; i++) begin
+    read_counter(which, addresses[i], value);
+    text = {text, $sformatf(" %s %0d", names[i], value)};
+  end
+  tb_note($sformatf("end %s counters:%s", which == 0 ? "a" : "b", text));
+endtask
+
+task automatic check_episodes(input int unsigned baseline[ENDS], input int unsigned expected[ENDS],
+                              input bit at_most, input string what);
+  string bound = at_most ? "at most " : "";
+  for (int d = 0; d < ENDS; d++) begin
+    int unsigned seen = episodes(d) - baseline[d];
+    tb_note($sformatf("%s: %s %0d retry episodes", what, direction_name(d), seen));
+    if (at_most ? seen > expected[d] : seen != expected[d]) begin
+      tb_error($sformatf(
+               "%s: %s had %0d retry episodes, expected %s%0d",
+               what,
+               direction_name(
+                   d
+               ),
+               seen,
+               bound,
+               expected[d]
+               ));
+      report_counters(1 - d);
+    end
+  end
+endtask
+
+task automatic snapshot_episodes(output int unsigned counts[ENDS]);
+  for (int d = 0; d < ENDS; d++) counts[d] = episodes(d);
+endtask
+
+// Traffic must keep flowing both ways over the given number of cycles.
+task automatic check_progress(input int unsigned run_cycles, input string what);
+  int unsigned baseline[ENDS];
+  for (int d = 0; d < ENDS; d++) baseline[d] = delivered(d);
+  cycles(run_cycles);
+  for (int d = 0; d < ENDS; d++) begin
+    if (delivered(d) < baseline[d] + 10) begin
+      tb_error($sformatf(
+               "%s: %s delivered %0d items in %0d cycles",
+               what,
+               direction_name(
+                   d
+               ),
+               delivered(
+                   d
+               ) - baseline[d],
+               run_cycles
+               ));
+    end
+  end
+endtask
+
+task automatic read_counter(input int unsigned which, input logic [11:0] address,
+                            output int unsigned value);
+  logic [31:0] data;
+  read_register(which, address, data);
+  value = data;
+endtask
+
+// FAULTS
+// The direction is the cable, 0 for A to B. A receive reset is applied at the receiving end.
+task automatic lane_fault(input lane_fault_e kind, input int unsigned direction,
+                          input int unsigned lane, input bit on);
+  string action;
+  case (kind)
+    FAULT_LOS: cable_connected[direction][lane] = !on;
+    FAULT_DISCONNECT: begin
+      cable_stop_clock[direction][lane] = on;
+      cable_connected[direction][lane]  = !on;
+    end
+    FAULT_RX_RESET: begin
+      if (direction == 0) rx_rst_n_b[lane] = !on;
+      else rx_rst_n_a[lane] = !on;
+    end
+    FAULT_STUCK: cable_stuck[direction][lane] = on;
+    default: ;
+  endcase
+  if (on) action = "fault on";
+  else action = "fault removed from";
+  tb_note($sformatf("%s %s lane %0d: %s", action, direction_name(direction), lane, kind.name()));
+endtask
+
+// Waits until the sending end has a data frame open with 8 to 23 payload words on the wire,
+// then for the cable delay, so the fault meets the frame at the receiver.
+task automatic wait_mid_frame(input int unsigned direction, input int unsigned lane);
+  int unsigned waited = 0;
+  int unsigned words;
+  forever begin
+    if (direction == 0) begin
+      @(posedge clk_a);
+      words = u_link_a.open_words;
+      if (int'(u_link_a.open_kind) == 1 && words >= 8 && words < 24) break;
+    end else begin
+      @(posedge clk_b);
+      words = u_link_b.open_words;
+      if (int'(u_link_b.open_kind) == 1 && words >= 8 && words < 24) break;
+    end
+    if (++waited == 50_000) begin
+      tb_error("no data frame in progress to break");
+      return;
+    end
+  end
+  tb_note($sformatf("%s data frame open with %0d payload words", direction_name(direction), words));
+  cycles(cable_delay[direction][lane]);
+  #(CLOCK_PERIOD_PS * 0.4);
+endtask
+
+// TESTS
+task automatic test_traffic_mixed();
+  int unsigned ready[8] = '{100, 5, 100, 60, 30, 100, 80, 20};
+  int unsigned gap[8] = '{90, 0, 0, 20, 10, 50, 0, 40};
+  int unsigned min_bytes[8] = '{1, 1, 512, 1, 1, 1, 200, 64};
+  int unsigned max_bytes[8] = '{64, 300, 2000, 16, 600, 4, 256, 1024};
+  int unsigned baseline[ENDS][NV];
+  wait_link_up(50_000, "reset");
+  set_traffic(1, 64, 0, 100);
+  for (int e = 0; e < ENDS; e++) begin
+    for (int v = 0; v < NV; v++) begin
+      int unsigned profile = (v + 3 * e) % 8;
+      if (v == 0) profile = 0;
+      sink_ready[e][v] = ready[profile];
+      source_gap[e][v] = gap[profile];
+      source_min_bytes[e][v] = min_bytes[profile];
+      source_max_bytes[e][v] = max_bytes[profile];
+    end
+    bc_enable[e] = 1;
+    bc_gap[e] = 90;
+    bc_ready[e] = 20;
+  end
+  for (int v = 0; v < NV; v++) begin
+    baseline[0][v] = u_score_ab.streams[v].delivered_count;
+    baseline[1][v] = u_score_ba.streams[v].delivered_count;
+  end
+  cycles(50_000);
+  for (int e = 0; e < ENDS; e++) begin
+    for (int v = 0; v < NV; v++) sink_ready[e][v] = 100;
+    bc_ready[e] = 100;
+  end
+  drain(200_000);
+  for (int v = 0; v < NV; v++) begin
+    int unsigned count_ab = u_score_ab.streams[v].delivered_count - baseline[0][v];
+    int unsigned count_ba = u_score_ba.streams[v].delivered_count - baseline[1][v];
+    tb_note($sformatf("vc%0d delivered a_to_b %0d, b_to_a %0d", v, count_ab, count_ba));
+    if (count_ab < 10 || count_ba < 10)
+      tb_error($sformatf("vc%0d delivered fewer than 10 packets in a direction", v));
+  end
+  if (u_score_ab.bc_stream.delivered_count < 20 || u_score_ba.bc_stream.delivered_count < 20)
+    tb_error("fewer than 20 broadcasts delivered in a direction");
+endtask
+
+// Lane l of the A to B cable is delayed by a share of the skew that grows with l, and the
+// B to A cable the other way round, so both the lowest and the highest lane arrive last.
+task automatic test_skew(input int unsigned skew_words);
+  int unsigned none[ENDS] = '{0, 0};
+  int unsigned baseline[ENDS];
+  int unsigned stripe_errors[ENDS];
+  for (int d = 0; d < ENDS; d++) begin
+    for (int l = 0; l < NL; l++) begin
+      int unsigned position = d == 0 ? l : NL - 1 - l;
+      cable_delay[d][l] = 40;
+      if (NL > 1) cable_delay[d][l] += (2 * skew_words * position + (NL - 1) / 2) / (NL - 1);
+    end
+  end
+  tb_note($sformatf(
+          "skew %0d words, A to B lane delays %0d to %0d cycles",
+          skew_words,
+          cable_delay[0][0],
+          cable_delay[0][NL-1]
+          ));
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  snapshot_episodes(baseline);
+  lanes_kept = ALL_LANES;
+  link_watch_on = 1;
+  lane_traffic();
+  check_progress(20_000, "skewed lanes");
+  link_watch_on = 0;
+  drain(200_000);
+  check_episodes(baseline, none, 0, "skew");
+  read_counter(0, REG_STRIPE_ERR, stripe_errors[0]);
+  read_counter(1, REG_STRIPE_ERR, stripe_errors[1]);
+  tb_note($sformatf("STRIPE_ERR a %0d, b %0d", stripe_errors[0], stripe_errors[1]));
+endtask
+
+// A lane dies in one direction in mid-frame and comes back later. The receiving end drops
+// it at once, so its ALIGN reaches the far end ahead of its NACK: one retry episode in the
+// broken direction, none in the other, and none when the lane rejoins.
+task automatic test_lane_loss(input lane_fault_e kind, input int unsigned direction,
+                              input int unsigned lane);
+  int unsigned baseline[ENDS];
+  int unsigned expected[ENDS];
+  int unsigned none[ENDS] = '{0, 0};
+  logic [NL-1:0] remaining = ALL_LANES & ~(NL'(1) << lane);
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  lane_traffic();
+  cycles(5_000);
+
+  snapshot_episodes(baseline);
+  wait_mid_frame(direction, lane);
+  lane_fault(kind, direction, lane, 1);
+  lanes_kept = remaining;
+  link_watch_on = 1;
+  cycles(3_000);
+  wait_masks(remaining, 3_000, "lane loss");
+  expected[direction]   = 1;
+  expected[1-direction] = 0;
+  check_episodes(baseline, expected, 0, "lane loss");
+  check_progress(3_000, "after the lane loss");
+
+  lane_fault(kind, direction, lane, 0);
+  snapshot_episodes(baseline);
+  wait_masks(ALL_LANES, 60_000, "fault removed");
+  lanes_kept = ALL_LANES;
+  check_progress(3_000, "after the rejoin");
+  link_watch_on = 0;
+  drain(200_000);
+  check_episodes(baseline, none, 0, "rejoin");
+endtask
+
+// Lanes are pulled in both directions one after another down to a single lane, then all
+// are plugged back in. Each loss may cost one episode per direction, a rejoin none.
+task automatic test_degrade();
+  sdl_tb_rand rng = new(seed, 32'hDE96);
+  int unsigned order[NL];
+  int unsigned baseline[ENDS];
+  int unsigned one[ENDS] = '{1, 1};
+  int unsigned none[ENDS] = '{0, 0};
+  logic [NL-1:0] alive = ALL_LANES;
+  foreach (order[l]) order[l] = l;
+  for (int l = NL - 1; l > 0; l--) begin
+    int unsigned pick = rng.below(l + 1);
+    int unsigned held = order[l];
+    order[l] = order[pick];
+    order[pick] = held;
+  end
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  lane_traffic();
+  cycles(5_000);
+  link_watch_on = 1;
+
+  for (int k = 0; k < NL - 1; k++) begin
+    snapshot_episodes(baseline);
+    wait_mid_frame(0, order[k]);
+    lane_fault(FAULT_DISCONNECT, 0, order[k], 1);
+    lane_fault(FAULT_DISCONNECT, 1, order[k], 1);
+    alive &= ~(NL'(1) << order[k]);
+    lanes_kept = alive;
+    cycles(3_000);
+    wait_masks(alive, 3_000, $sformatf("lane %0d pulled", order[k]));
+    check_episodes(baseline, one, 1, $sformatf("lane %0d pulled", order[k]));
+    check_progress(4_000, $sformatf("on lanes %b", alive));
+  end
+
+  snapshot_episodes(baseline);
+  for (int k = 0; k < NL - 1; k++) begin
+    lane_fault(FAULT_DISCONNECT, 0, order[k], 0);
+    lane_fault(FAULT_DISCONNECT, 1, order[k], 0);
+  end
+  wait_masks(ALL_LANES, 60_000, "lanes plugged back");
+  lanes_kept = ALL_LANES;
+  check_progress(3_000, "after the rejoin");
+  link_watch_on = 0;
+  drain(200_000);
+  check_episodes(baseline, none, 0, "rejoin");
+endtask
+
+// End A takes one lane to Standby under traffic and later restarts it.
+task automatic test_standby(input int unsigned lane);
+  int unsigned baseline[ENDS];
+  int unsigned one[ENDS] = '{1, 1};
+  int unsigned none[ENDS] = '{0, 0};
+  logic [NL-1:0] remaining = ALL_LANES & ~(NL'(1) << lane);
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  lane_traffic();
+  cycles(5_000);
+
+  snapshot_episodes(baseline);
+  set_lane_start(0, lane, 0, 0);
+  lanes_kept = remaining;
+  link_watch_on = 1;
+  cycles(2_000);
+  check_lane_state(0, lane, LS_DISABLED, 0);
+  wait_masks(remaining, 3_000, "Standby");
+  check_episodes(baseline, one, 1, "Standby");
+  check_progress(5_000, "with a lane in Standby");
+  check_lane_state(0, lane, LS_DISABLED, 0);
+
+  snapshot_episodes(baseline);
+  set_lane_start(0, lane, 1, 0);
+  wait_masks(ALL_LANES, 60_000, "restart");
+  lanes_kept = ALL_LANES;
+  check_lane_state(0, lane, LS_ACTIVE, 0);
+  check_progress(3_000, "after the restart");
+  link_watch_on = 0;
+  drain(200_000);
+  check_episodes(baseline, none, 0, "restart");
+endtask
+
+// Lanes held off at both ends from reset join a link that already carries traffic. The
+// abort flag on the ALIGN column closes the frame cut by the mask change, so there must be
+// no retry episode at all.
+task automatic test_lane_rejoin(input logic [NL-1:0] lanes_off);
+  int unsigned baseline[ENDS] = '{0, 0};
+  int unsigned none[ENDS] = '{0, 0};
+  power_up(20);
+  fork
+    for (int l = 0; l < NL; l++) if (lanes_off[l]) set_lane_start(0, l, 0, 0);
+    for (int l = 0; l < NL; l++) if (lanes_off[l]) set_lane_start(1, l, 0, 0);
+  join
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES & ~lanes_off, 20_000, "reset");
+  lanes_kept = ALL_LANES & ~lanes_off;
+  link_watch_on = 1;
+  lane_traffic();
+  cycles(5_000);
+  fork
+    for (int l = 0; l < NL; l++) if (lanes_off[l]) set_lane_start(0, l, 1, 0);
+    for (int l = 0; l < NL; l++) if (lanes_off[l]) set_lane_start(1, l, 1, 0);
+  join
+  wait_masks(ALL_LANES, 60_000, "lanes started");
+  lanes_kept = ALL_LANES;
+  check_progress(5_000, "after the rejoin");
+  link_watch_on = 0;
+  drain(200_000);
+  check_episodes(baseline, none, 0, "lane rejoin");
+endtask
+
+// The next ALIGN column from A is rewritten on the given lanes into an ALIGN with an empty
+// mask and a good CRC-8. B must not adopt it: one stripe error, one retry episode, and
+// every lane stays in both masks.
+task automatic test_align_empty(input logic [NL-1:0] lanes);
+  int unsigned baseline[ENDS];
+  int unsigned expected[ENDS] = '{1, 0};
+  int unsigned stripe_before;
+  int unsigned stripe_after;
+  int unsigned waited = 0;
+  logic [7:0] param_low = 8'h00;  // mask 0, abort flag clear
+  logic [15:0] param = {word_crc8({param_low, ALIGN_TYPE}), param_low};
+  if (cw_char(CW_ALIGN) != ALIGN_TYPE)
+    tb_error($sformatf("ALIGN type character %02x, specified %02x", cw_char(CW_ALIGN), ALIGN_TYPE));
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  lane_traffic();
+  cycles(5_000);
+  read_counter(1, REG_STRIPE_ERR, stripe_before);
+  snapshot_episodes(baseline);
+  lanes_kept = ALL_LANES;
+  link_watch_on = 1;
+
+  @(posedge clk_a);
+  for (int l = 0; l < NL; l++) begin
+    if (lanes[l]) begin
+      cable_replace_type[0][l]  = ALIGN_TYPE;
+      cable_replace_param[0][l] = param;
+      cable_replace_requests[0][l]++;
+    end
+  end
+  forever begin
+    bit done = 1;
+    cycles(1);
+    for (int l = 0; l < NL; l++)
+    if (lanes[l] && cable_replaced[0][l] != cable_replace_requests[0][l]) done = 0;
+    if (done) break;
+    if (++waited == 5_000) begin
+      tb_error("no ALIGN column to rewrite within 5000 cycles");
+      break;
+    end
+  end
+  tb_note($sformatf("ALIGN rewritten to p %04x on lanes %b", param, lanes));
+
+  cycles(3_000);
+  check_episodes(baseline, expected, 0, "empty ALIGN mask");
+  wait_masks(ALL_LANES, 0, "empty ALIGN mask");
+  read_counter(1, REG_STRIPE_ERR, stripe_after);
+  tb_note($sformatf("end b STRIPE_ERR %0d before, %0d after", stripe_before, stripe_after));
+  if (stripe_after == stripe_before) tb_error("the empty ALIGN mask raised no stripe error at b");
+  check_progress(3_000, "after the empty ALIGN mask");
+  link_watch_on = 0;
+  drain(50_000);
+endtask
+
+// Second review case: B expects a later D frame when A is core-reset. A's link comes up on
+// B's first non-INIT word, but the A to B cable drops before any non-INIT word of A reaches
+// B, so B's link never comes up. At the next link-up both ends must reset their data link
+// layer and traffic must resume.
+task automatic test_dll_fresh();
+  int unsigned frames_a;
+  int unsigned frames_b;
+  int unsigned delivered_before[ENDS];
+  longint unsigned cut_at[NL];
+  bit reached = 0;
+  int unsigned peer_resets_before;
+  int unsigned peer_resets_after;
+  wait_link_up(50_000, "reset");
+  set_traffic(1, 200, 20, 80);
+  cycles(6_000);
+  drain(100_000);
+  if (u_link_a.data_new == 0) tb_error("end a sent no data frame before the reset");
+  read_counter(1, REG_PEER_RESET, peer_resets_before);
+
+  for (int attempt = 0; attempt < 4 && !reached; attempt++) begin
+    bit any_cut = 0;
+    int unsigned waited = 0;
+    reset_core(0, 40);
+    while (lane_active_b != '0) begin
+      cycles(1);
+      if (++waited == 20_000) begin
+        tb_error("end b lanes stayed Active after the reset of end a");
+        return;
+      end
+    end
+    frames_a = u_link_a.frames_ended;
+    frames_b = u_link_b.frames_ended;
+
+    // Each lane is cut just before its first non-INIT word from A leaves the cable. A lane
+    // still in its handshake is cut together with the first one.
+    foreach (cut_at[l]) cut_at[l] = 0;
+    waited = 0;
+    while (1) begin
+      bit all_cut = 1;
+      @(negedge clk_a);
+      for (int l = 0; l < NL; l++) begin
+        if (cut_at[l] == 0 && link_words_a[l])
+          cut_at[l] = cycle_count + longint'(cable_delay[0][l]) - 3;
+        if (cable_connected[0][l] && ((cut_at[l] != 0 && cycle_count >= cut_at[l]) ||
+                                      (any_cut && cut_at[l] == 0))) begin
+          cable_connected[0][l] = 0;
+        end
+        if (!cable_connected[0][l]) any_cut = 1;
+        else all_cut = 0;
+      end
+      if (all_cut) break;
+      if (++waited == 60_000) begin
+        tb_error("end a lanes never reached Active after the reset");
+        return;
+      end
+    end
+    cycles(2_000);
+    reached = u_link_a.frames_ended != frames_a && u_link_b.frames_ended == frames_b;
+    tb_note($sformatf(
+            "attempt %0d: frames after the reset, a %0d, b %0d",
+            attempt,
+            u_link_a.frames_ended - frames_a,
+            u_link_b.frames_ended - frames_b
+            ));
+    u_link_a.expect_restart();
+    u_link_b.expect_restart();
+    for (int l = 0; l < NL; l++) cable_connected[0][l] = 1;
+    wait_link_up(100_000, "reconnect");
+    wait_masks(ALL_LANES, 30_000, "reconnect");
+  end
+  if (!reached) tb_error("the link never came up at end a alone");
+  read_counter(1, REG_PEER_RESET, peer_resets_after);
+  tb_note($sformatf("end b PEER_RESET %0d before, %0d after", peer_resets_before, peer_resets_after
+          ));
+  if (peer_resets_after == peer_resets_before)
+    tb_error("end b counted no peer reset at the link-up after the reset of end a");
+
+  delivered_before[0] = u_score_ab.delivered();
+  delivered_before[1] = u_score_ba.delivered();
+  set_traffic(1, 200, 20, 80);
+  cycles(10_000);
+  drain(200_000);
+  if (u_score_ab.delivered() < delivered_before[0] + 10 ||
+      u_score_ba.delivered() < delivered_before[1] + 10)
+    tb_error("traffic did not resume after the second link-up");
+endtask
+
+// Second review case: one lane receives all zeros with its clock running and no LOS. Its
+// error bucket must take it out, the link must go on without it, and it must rejoin once
+// the fault is gone.
+task automatic test_stuck_lane(input int unsigned direction, input int unsigned lane);
+  int unsigned overflow_before;
+  int unsigned overflow_after;
+  int unsigned baseline[ENDS];
+  int unsigned receiver = 1 - direction;
+  logic [11:0] overflow_register = REG_LANE_BUCKET_OVF + 12'(lane) * REG_LANE_STRIDE;
+  logic [NL-1:0] remaining = ALL_LANES & ~(NL'(1) << lane);
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  lane_traffic();
+  cycles(5_000);
+  read_counter(receiver, overflow_register, overflow_before);
+  snapshot_episodes(baseline);
+
+  lane_fault(FAULT_STUCK, direction, lane, 1);
+  lanes_kept = remaining;
+  link_watch_on = 1;
+  cycles(1_000);
+  wait_masks(remaining, 3_000, "stuck data");
+  read_counter(receiver, overflow_register, overflow_after);
+  if (overflow_after == overflow_before)
+    tb_error($sformatf("LANE_BUCKET_OVF(%0d) at the receiving end did not count", lane));
+  check_progress(5_000, "with a stuck lane");
+  for (int d = 0; d < ENDS; d++)
+    tb_note($sformatf(
+            "stuck lane: %s %0d retry episodes", direction_name(d), episodes(d) - baseline[d]));
+
+  lane_fault(FAULT_STUCK, direction, lane, 0);
+  wait_masks(ALL_LANES, 60_000, "fault removed");
+  lanes_kept = ALL_LANES;
+  check_progress(3_000, "after the rejoin");
+  link_watch_on = 0;
+  drain(200_000);
+endtask
+
+// Single-beat packets, one at a time in either direction on an idle link, with every cable
+// delay at zero. The figure is port to port minus the configured cable delay.
+task automatic test_latency(input int unsigned count);
+  sdl_tb_rand rng = new(seed, 32'h1A7E);
+  int unsigned sent[ENDS] = '{0, 0};
+  real worst[ENDS];
+  for (int d = 0; d < ENDS; d++) begin
+    for (int l = 0; l < NL; l++) cable_delay[d][l] = 0;
+  end
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  for (int e = 0; e < ENDS; e++) begin
+    for (int v = 0; v < NV; v++) begin
+      sink_ready[e][v] = 100;
+      source_gap[e][v] = 0;
+      source_tuser[e][v] = 0;
+      source_empty_last[e][v] = 0;
+    end
+  end
+  cycles(2_000);
+  u_probe_ab.latency_clear();
+  u_probe_ba.latency_clear();
+  u_probe_ab.latency_enable = 1;
+  u_probe_ba.latency_enable = 1;
+
+  for (int k = 0; k < 2 * count; k++) begin
+    int unsigned e = k % 2;
+    int unsigned v = rng.below(NV);
+    int unsigned waited = 0;
+    source_min_bytes[e][v] = rng.range(1, 4 * DP);
+    source_max_bytes[e][v] = source_min_bytes[e][v];
+    source_enable[e][v] = 1;
+    do @(posedge clk_a); while (!source_busy[e][v]);
+    source_enable[e][v] = 0;
+    sent[e]++;
+    while (sources_busy() || u_score_ab.outstanding() != 0 || u_score_ba.outstanding() != 0) begin
+      @(posedge clk_a);
+      if (++waited == 2_000) begin
+        tb_error($sformatf("single-beat packet on vc%0d not delivered in 2000 cycles", v));
+        break;
+      end
+    end
+    cycles(rng.range(20, 400));
+  end
+  u_probe_ab.latency_enable = 0;
+  u_probe_ba.latency_enable = 0;
+
+  worst[0] = u_probe_ab.latency_max - real'(cable_delay[0][0]);
+  worst[1] = u_probe_ba.latency_max - real'(cable_delay[1][0]);
+  $display(
+      "latency a_to_b: %0d packets, max %.1f, mean %.1f core cycles (cable delay %0d subtracted)",
+      u_probe_ab.latency_samples, worst[0],
+      u_probe_ab.latency_sum / real'(u_probe_ab.latency_samples) - real'(cable_delay[0][0]),
+      cable_delay[0][0]);
+  $display(
+      "latency b_to_a: %0d packets, max %.1f, mean %.1f core cycles (cable delay %0d subtracted)",
+      u_probe_ba.latency_samples, worst[1],
+      u_probe_ba.latency_sum / real'(u_probe_ba.latency_samples) - real'(cable_delay[1][0]),
+      cable_delay[1][0]);
+  if (u_probe_ab.latency_samples != sent[0] || u_probe_ba.latency_samples != sent[1]) begin
+    tb_error($sformatf(
+             "latency samples %0d and %0d for %0d and %0d packets",
+             u_probe_ab.latency_samples,
+             u_probe_ba.latency_samples,
+             sent[0],
+             sent[1]
+             ));
+  end
+  for (int d = 0; d < ENDS; d++) begin
+    if (worst[d] > real'(LATENCY_TARGET))
+      tb_error($sformatf(
+               "%s latency %.1f cycles, target %0d", direction_name(d), worst[d], LATENCY_TARGET));
+  end
+  drain(20_000);
+endtask
+
+// Payload delivered at the far port over a window, with the sources already saturated.
+task automatic measure_throughput(input int unsigned direction, input int unsigned window,
+                                  input string what);
+  longint unsigned bytes_before;
+  longint unsigned bytes;
+  real per_cycle;
+  bytes_before = direction == 0 ? u_probe_ab.bytes_total : u_probe_ba.bytes_total;
+  cycles(window);
+  bytes = (direction == 0 ? u_probe_ab.bytes_total : u_probe_ba.bytes_total) - bytes_before;
+  per_cycle = real'(bytes) / real'(window);
+  $display("throughput %s %s: %0d bytes in %0d cycles, %.2f bytes per cycle, %.2f Gb/s",
+           direction_name(direction), what, bytes, window, per_cycle, per_cycle * 8.0 * CORE_GHZ);
+  if (bytes == 0 || per_cycle > LINE_BYTES_PER_CYCLE * real'(NL) / 4.0 * 1.001)
+    tb_error($sformatf("throughput %s %s out of range", direction_name(direction), what));
+endtask
+
+task automatic saturate(input int unsigned direction, input int unsigned first_vc,
+                        input int unsigned last_vc);
+  for (int v = first_vc; v <= int'(last_vc); v++) begin
+    source_enable[direction][v] = 1;
+    source_min_bytes[direction][v] = 256;
+    source_max_bytes[direction][v] = 2048;
+    source_gap[direction][v] = 0;
+    source_tuser[direction][v] = 0;
+    source_empty_last[direction][v] = 0;
+  end
+  for (int v = 0; v < NV; v++) sink_ready[1-direction][v] = 100;
+endtask
+
+task automatic test_throughput();
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  saturate(0, 0, NV - 1);
+  saturate(1, 0, NV - 1);
+  cycles(5_000);
+  fork
+    measure_throughput(0, 20_000, $sformatf("all %0d VCs, both ways saturated", NV));
+    measure_throughput(1, 20_000, $sformatf("all %0d VCs, both ways saturated", NV));
+  join
+  drain(200_000);
+endtask
+
+// One VC alone is bound by the credit that returns over the long cable.
+task automatic test_throughput_100m();
+  set_cables(CABLE_100M_CYCLES);
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  saturate(0, NV - 1, NV - 1);
+  cycles(5_000);
+  measure_throughput(0, 20_000, $sformatf("vc%0d alone, 100 m cable", NV - 1));
+  saturate(0, 0, NV - 1);
+  cycles(5_000);
+  measure_throughput(0, 20_000, $sformatf("all %0d VCs, 100 m cable", NV));
+  drain(200_000);
+endtask
+
 task automatic run_lane_test(output bit found);
   found = 1;
   case (test_name)
+    "traffic_mixed": begin
+      power_up(20);
+      test_traffic_mixed();
+    end
+    "skew": test_skew(plusarg_or("SKEW", 8));
+    "lane_loss": begin
+      lane_fault_e kind;
+      kind = fault_plusarg();
+      test_lane_loss(kind, plusarg_or("DIRECTION", 0), plusarg_or("LANE", 0) % NL);
+    end
+    "degrade": test_degrade();
+    "standby": test_standby(plusarg_or("LANE", 1) % NL);
+    "lane_rejoin": test_lane_rejoin(NL'(plusarg_or("LANES_OFF", 1 << (NL - 1))));
+    "align_empty": test_align_empty(NL'(plusarg_or("ALIGN_LANES", (1 << NL) - 1)));
+    "dll_fresh": begin
+      power_up(20);
+      test_dll_fresh();
+    end
+    "stuck_lane": test_stuck_lane(plusarg_or("DIRECTION", 0), plusarg_or("LANE", 0) % NL);
+    "latency": test_latency(plusarg_or("PACKETS", 100));
+    "throughput": test_throughput();
+    "throughput_100m": test_throughput_100m();
     default: found = 0;
   endcase
 endtask
