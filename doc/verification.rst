@@ -240,7 +240,9 @@ carrying link words. Settings come from plusargs, listed with each test.
        (``los``), by a pulled cable with its clock stopped (``disconnect``) or by the
        receive reset of the receiving end (``rx_reset``), held for 3,000 cycles, then
        removed
-     - the lane leaves both masks, exactly one retry episode in the broken direction and
+     - the receiving end sends an ALIGN column without the lane ahead of its first NACK
+       (printed only for ``rx_reset``, which the lane sees as no signal after 64 cycles),
+       the lane leaves both masks, exactly one retry episode in the broken direction and
        none in the other, traffic continues, the lane rejoins within 60,000 cycles with
        no further episode
    * - ``degrade``

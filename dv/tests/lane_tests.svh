@@ -266,6 +266,29 @@ task automatic wait_mid_frame(input int unsigned direction, input int unsigned l
   #(CLOCK_PERIOD_PS * 0.4);
 endtask
 
+// The end that loses a lane drops it from its transmit mask at once, so the ALIGN column
+// without the lane is on its wire ahead of its NACK. Times count the receiver's cycles from
+// the call, and zero means not seen within the limit.
+task automatic watch_align_nack(input int unsigned receiver, input int unsigned lane,
+                                input int unsigned limit, output int unsigned align_at,
+                                output int unsigned nack_at);
+  align_at = 0;
+  nack_at  = 0;
+  for (int unsigned waited = 1; waited <= limit && (align_at == 0 || nack_at == 0); waited++) begin
+    if (receiver == 0) @(posedge clk_a);
+    else @(posedge clk_b);
+    for (int l = 0; l < NL; l++) begin
+      logic valid = receiver == 0 ? word_valid_a[l] : word_valid_b[l];
+      logic error = receiver == 0 ? word_err_a[l] : word_err_b[l];
+      sdl_word_t w = receiver == 0 ? word_a[l] : word_b[l];
+      if (valid === 1'b1 && !error && is_cw(w)) begin
+        if (cw_of(w.data) == CW_ALIGN && !w.data[16+lane] && align_at == 0) align_at = waited;
+        if (cw_of(w.data) == CW_NACK && nack_at == 0) nack_at = waited;
+      end
+    end
+  end
+endtask
+
 // TESTS
 task automatic test_traffic_mixed();
   int unsigned ready[8] = '{100, 5, 100, 60, 30, 100, 80, 20};
@@ -353,6 +376,8 @@ task automatic test_lane_loss(input lane_fault_e kind, input int unsigned direct
   int unsigned expected[ENDS];
   int unsigned none[ENDS] = '{0, 0};
   logic [NL-1:0] remaining = ALL_LANES & ~(NL'(1) << lane);
+  int unsigned align_at;
+  int unsigned nack_at;
   power_up(20);
   wait_link_up(50_000, "reset");
   wait_masks(ALL_LANES, 20_000, "reset");
@@ -364,6 +389,18 @@ task automatic test_lane_loss(input lane_fault_e kind, input int unsigned direct
   lane_fault(kind, direction, lane, 1);
   lanes_kept = remaining;
   link_watch_on = 1;
+  watch_align_nack(1 - direction, lane, 2_000, align_at, nack_at);
+  tb_note($sformatf(
+          "receiving end: ALIGN without lane %0d after %0d cycles, NACK after %0d",
+          lane,
+          align_at,
+          nack_at
+          ));
+
+  // A receive reset shows as no signal only after the lane's no-signal count, so the
+  // order is printed but not required for it.
+  if (kind != FAULT_RX_RESET && (align_at == 0 || nack_at == 0 || nack_at < align_at))
+    tb_error("the receiving end did not send its new mask ahead of its NACK");
   cycles(3_000);
   wait_masks(remaining, 3_000, "lane loss");
   expected[direction]   = 1;
