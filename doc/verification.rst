@@ -263,7 +263,8 @@ carrying link words. Settings come from plusargs, listed with each test.
      - the next ALIGN column from A is rewritten on the lanes of the mask into an ALIGN
        with an empty mask and a good CRC-8 (default every lane)
      - B does not adopt it: one episode from A to B, none back, STRIPE_ERR at B counts,
-       both masks keep every lane and no lane leaves Active
+       both masks keep every lane and no lane leaves Active. The rewritten lanes must show
+       no code or disparity error at B, which checks the rewrite itself
    * - ``dll_fresh``
      - traffic, drained, then a core reset of A. Each A to B lane is cut just before
        A's first non-INIT word would leave the cable, so A's link comes up on B's words

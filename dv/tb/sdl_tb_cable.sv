@@ -154,6 +154,8 @@ module sdl_tb_cable #(
     bit first_bad;
     bit second_bad;
     bit positive_before;
+    logic [9:0] first_code;
+    logic [9:0] second_code;
     if (!enabled) begin
       tx_code.lose_disparity();
       tx_aligned = 0;
@@ -187,7 +189,11 @@ module sdl_tb_cable #(
     tx_second_half = !tx_second_half;
 
     if (!reencode || first_bad || second_bad || !first.valid || !second.valid) return data;
-    return {encode_char(second), encode_char(first)};
+
+    // Encoded one after the other, because each call moves the running disparity.
+    first_code  = encode_char(first);
+    second_code = encode_char(second);
+    return {second_code, first_code};
   endfunction
 
   // ERROR HOOKS

@@ -1,6 +1,8 @@
 // Multi-lane tests: skew, lane loss, degradation, rejoin and Standby, included in sdl_tb_top.
 
 // REGISTERS
+localparam logic [11:0] REG_LANE_CODE_ERR = 12'h108;
+localparam logic [11:0] REG_LANE_DISP_ERR = 12'h10C;
 localparam logic [11:0] REG_LANE_BUCKET_OVF = 12'h110;
 localparam logic [11:0] REG_STRIPE_ERR = 12'h210;
 localparam logic [11:0] REG_ALIGN_ERR = 12'h214;
@@ -216,6 +218,21 @@ task automatic read_counter(input int unsigned which, input logic [11:0] address
   logic [31:0] data;
   read_register(which, address, data);
   value = data;
+endtask
+
+// LANE_CODE_ERR and LANE_DISP_ERR summed over the lanes of a mask.
+task automatic read_code_errors(input int unsigned which, input logic [NL-1:0] lanes,
+                                output int unsigned total);
+  int unsigned value;
+  total = 0;
+  for (int l = 0; l < NL; l++) begin
+    if (lanes[l]) begin
+      read_counter(which, REG_LANE_CODE_ERR + 12'(l) * REG_LANE_STRIDE, value);
+      total += value;
+      read_counter(which, REG_LANE_DISP_ERR + 12'(l) * REG_LANE_STRIDE, value);
+      total += value;
+    end
+  end
 endtask
 
 // FAULTS
@@ -537,6 +554,8 @@ task automatic test_align_empty(input logic [NL-1:0] lanes);
   int unsigned baseline[ENDS];
   int unsigned expected[ENDS] = '{1, 0};
   int unsigned stripe_before;
+  int unsigned code_before;
+  int unsigned code_after;
   int unsigned stripe_after;
   int unsigned waited = 0;
   logic [7:0] param_low = 8'h00;  // mask 0, abort flag clear
@@ -549,6 +568,7 @@ task automatic test_align_empty(input logic [NL-1:0] lanes);
   lane_traffic();
   cycles(5_000);
   read_counter(1, REG_STRIPE_ERR, stripe_before);
+  read_code_errors(1, lanes, code_before);
   snapshot_episodes(baseline);
   lanes_kept = ALL_LANES;
   link_watch_on = 1;
@@ -580,6 +600,14 @@ task automatic test_align_empty(input logic [NL-1:0] lanes);
   read_counter(1, REG_STRIPE_ERR, stripe_after);
   tb_note($sformatf("end b STRIPE_ERR %0d before, %0d after", stripe_before, stripe_after));
   if (stripe_after == stripe_before) tb_error("the empty ALIGN mask raised no stripe error at b");
+
+  // The rewritten lanes carry valid code, so a code or disparity error here is a fault of
+  // the cable's rewrite rather than of the design.
+  read_code_errors(1, lanes, code_after);
+  if (code_after != code_before)
+    tb_error($sformatf(
+             "the rewritten lanes gave %0d code or disparity errors at b", code_after - code_before
+             ));
   check_progress(3_000, "after the empty ALIGN mask");
   link_watch_on = 0;
   drain(50_000);
