@@ -59,7 +59,7 @@ test: test-lane test-dll test-top test-large
 tbs: $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_large/Vsdl_tb_top \
      $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll
 
-$(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb.f)
+$(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tests/*.svh dv/tb.f)
 	@mkdir -p $(BUILD)/tb_small
 	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_small -F $(RTL_F) -F $(TB_F) \
 	  -GBUILD_SMALL=1 --top-module sdl_tb_top -o Vsdl_tb_top > $(BUILD)/tb_small/build.log 2>&1 \
@@ -68,7 +68,7 @@ $(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv 
 test-top: $(BUILD)/tb_small/Vsdl_tb_top
 	bash dv/run_tests.sh $(BUILD)/tb_small/Vsdl_tb_top dv/tests/cases/small.list $(BUILD)/tb_small dv/tests/cases/known_fail.list
 
-$(BUILD)/tb_large/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb.f)
+$(BUILD)/tb_large/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tests/*.svh dv/tb.f)
 	@mkdir -p $(BUILD)/tb_large
 	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_large -F $(RTL_F) -F $(TB_F) \
 	  -GBUILD_SMALL=0 --top-module sdl_tb_top -o Vsdl_tb_top > $(BUILD)/tb_large/build.log 2>&1 \
