@@ -9,4 +9,5 @@ tb/sdl_tb_apb_master.sv
 tb/sdl_tb_lane_monitor.sv
 tb/sdl_tb_link_monitor.sv
 tb/sdl_tb_scoreboard.sv
+tb/sdl_tb_flip_check.sv
 tb/sdl_tb_top.sv

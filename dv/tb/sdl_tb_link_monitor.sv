@@ -39,6 +39,8 @@ module sdl_tb_link_monitor #(
   int unsigned frame_faults = 0;
   longint unsigned sent_words[MAX_VCS];  // payload words of first transmissions
   longint unsigned credit_words[MAX_VCS];  // credit granted by first FCT transmissions
+  longint unsigned sent_bytes[MAX_VCS];  // data characters of first transmissions
+  longint unsigned sent_ends[MAX_VCS];  // EOP and EEP markers of first transmissions
   logic [MAX_LANES-1:0] align_mask = '0;
 
   // FRAME STATE
@@ -62,6 +64,130 @@ module sdl_tb_link_monitor #(
   bit polarity_seen = 0;
   logic last_polarity = 1'b0;
   int unsigned idle_in_frame = 0;  // consecutive IDLE words inside an open data frame
+  bit open_resent = 0;
+  bit bc_open_resent = 0;
+  int unsigned open_bytes = 0;
+  int unsigned open_ends = 0;
+
+  // EDGE TIMES
+  // A word is seen here one edge after the lane monitor took its second half, which was
+  // two edges after the first half.
+  time edge_before = 0;
+  time edge_before_two = 0;
+
+  // ACKNOWLEDGMENTS SENT
+  logic [SEQ_W-1:0] acked_d = '1;
+  logic [SEQ_W-1:0] acked_b = '1;
+  logic [SEQ_W-1:0] nack_last_d = '1;
+  logic nack_polarity = 1'b0;
+
+  // BROADCAST FIRST TRANSMISSIONS
+  time bc_first_times[$];  // edge that took the first half of each new SBF
+
+  // ABORTS
+  int unsigned abort_payload_words[$];  // payload words of the data frame each abort cut
+  time abort_times[$];
+
+  // AIMED ERRORS
+  // A test arms one target. The word that matches it is reported on aim_hit for one cycle,
+  // registered, on the lanes that carry it.
+  sdl_tb_aim_e aim_kind = AIM_NONE;
+  int unsigned aim_index = 0;  // payload word from 1, for the payload kinds
+  bit aim_all_lanes = 0;  // column words on every lane
+  bit aim_resend_only = 0;  // only inside a resent frame
+  bit aim_b_after_valid = 0;  // broadcasts only with a number after aim_b_after
+  logic [SEQ_W-1:0] aim_b_after = '0;
+  logic [SEQ_W-1:0] hit_last_b = '0;  // last broadcast closed before the last hit
+  logic [NL-1:0] aim_hit = '0;
+  int unsigned aim_hits = 0;
+  bit open_aimed = 0;
+  bit sdf_aimed = 0;
+
+  // last data frame that held an aimed word, recorded at its END
+  int unsigned aimed_frames = 0;
+  int unsigned aimed_words = 0;
+  logic [VC_W-1:0] aimed_vc = '0;
+  bit aimed_new = 0;
+  time aimed_end_time = 0;  // edge that took the second half of its END
+  longint unsigned aimed_bytes = 0;  // first transmission bytes of its VC up to its end
+  longint unsigned aimed_ends = 0;
+
+  function automatic void aim(input sdl_tb_aim_e kind, input int unsigned index,
+                              input bit all_lanes, input bit resend_only);
+    aim_kind = kind;
+    aim_index = index;
+    aim_all_lanes = all_lanes;
+    aim_resend_only = resend_only;
+    aim_b_after_valid = 0;
+  endfunction
+
+  // Limits a broadcast target to numbers the far end had not accepted before an earlier hit,
+  // because a resent broadcast that the far end already holds is dropped as a duplicate.
+  function automatic void aim_broadcasts_after(input logic [SEQ_W-1:0] number);
+    aim_b_after_valid = 1;
+    aim_b_after = number;
+  endfunction
+
+  function automatic bit b_number_allowed(input logic [SEQ_W-1:0] number);
+    logic [SEQ_W-1:0] distance;
+    if (!aim_b_after_valid) return 1;
+    distance = SEQ_W'(number - aim_b_after);
+    return distance != 0 && int'(distance) < DUP_RANGE;
+  endfunction
+
+  function automatic bit aim_armed();
+    return aim_kind != AIM_NONE;
+  endfunction
+
+  function automatic bit aim_matches(input sdl_word_t w);
+    logic [15:0] p;
+    bit resent;
+    if (aim_kind == AIM_NONE) return 0;
+    p = cw_param(w.data);
+    if (is_cw(w)) begin
+      case (cw_of(
+          w.data
+      ))
+        CW_SDF: return aim_kind == AIM_SDF && (!aim_resend_only || classify(p[6:0], last_d) == 1);
+        CW_SFCT: return aim_kind == AIM_SFCT && (!aim_resend_only || classify(p[6:0], last_d) == 1);
+        CW_SBF:
+        return aim_kind == AIM_SBF && (!aim_resend_only || classify(
+            p[6:0], last_b
+        ) == 1) && b_number_allowed(
+            p[6:0]
+        );
+        CW_SIF: return aim_kind == AIM_SIF;
+        CW_END: begin
+          if (bc_open)
+            return aim_kind == AIM_BC_END && (!aim_resend_only || bc_open_resent) &&
+                b_number_allowed(
+                bc_param[6:0]
+            );
+          resent = open_resent;
+          if (aim_resend_only && !resent) return 0;
+          case (open_kind)
+            OPEN_DATA: return aim_kind == AIM_DATA_END;
+            OPEN_FCT:  return aim_kind == AIM_FCT_END;
+            OPEN_IDLE: return aim_kind == AIM_IDLE_END;
+            default:   return 0;
+          endcase
+        end
+        CW_ACK: return aim_kind == AIM_ACK;
+        CW_NACK: return aim_kind == AIM_NACK;
+        CW_FULL: return aim_kind == AIM_FULL;
+        CW_CC: return aim_kind == AIM_CC;
+        CW_ALIGN: return aim_kind == AIM_ALIGN;
+        default: return 0;
+      endcase
+    end
+    if (w.k[0] && w.data[7:0] == K28_7) return 0;
+    if (bc_open) begin
+      return aim_kind == AIM_BC_WORD && bc_words + 1 == aim_index &&
+          (!aim_resend_only || bc_open_resent) && b_number_allowed(bc_param[6:0]);
+    end
+    return aim_kind == AIM_DATA_WORD && open_kind == OPEN_DATA && open_words + 1 == aim_index &&
+        (!aim_resend_only || open_resent);
+  endfunction
 
   // A data frame's length is fixed at its start from words already buffered, so a long run
   // of IDLE words inside it means the transmitter has stalled.
@@ -69,8 +195,10 @@ module sdl_tb_link_monitor #(
 
   initial begin
     foreach (sent_words[v]) begin
-      sent_words[v]   = 0;
+      sent_words[v] = 0;
       credit_words[v] = 0;
+      sent_bytes[v] = 0;
+      sent_ends[v] = 0;
     end
   end
 
@@ -105,8 +233,10 @@ module sdl_tb_link_monitor #(
     last_d = '1;
     polarity_seen = 0;
     foreach (sent_words[v]) begin
-      sent_words[v]   = 0;
+      sent_words[v] = 0;
       credit_words[v] = 0;
+      sent_bytes[v] = 0;
+      sent_ends[v] = 0;
     end
   endfunction
 
@@ -115,8 +245,19 @@ module sdl_tb_link_monitor #(
     last_b = '1;
   endfunction
 
+  bit retry_trace = 0;
+
+  initial retry_trace = $test$plusargs("RETRY_TRACE");
+
+  function automatic void trace(input string message);
+    if (retry_trace) $display("[%0d ns] %s: %s", $time / 1000, NAME, message);
+  endfunction
+
   function automatic void note_polarity(input logic polarity);
-    if (polarity_seen && polarity != last_polarity) polarity_flips++;
+    if (polarity_seen && polarity != last_polarity) begin
+      polarity_flips++;
+      trace($sformatf("polarity %0d", polarity));
+    end
     polarity_seen = 1;
     last_polarity = polarity;
   endfunction
@@ -169,11 +310,22 @@ module sdl_tb_link_monitor #(
           last_d = seq;
           data_new++;
           sent_words[vc] += longint'(open_words);
+          sent_bytes[vc] += longint'(open_bytes);
+          sent_ends[vc] += longint'(open_ends);
         end else if (kind == 1) begin
           data_resent++;
         end else begin
           sequence_jumps++;
           last_d = seq;
+        end
+        if (open_aimed) begin
+          aimed_frames++;
+          aimed_words = open_words;
+          aimed_vc = vc;
+          aimed_new = kind == 0;
+          aimed_end_time = edge_before;
+          aimed_bytes = sent_bytes[vc];
+          aimed_ends = sent_ends[vc];
         end
       end
       OPEN_FCT: begin
@@ -260,14 +412,22 @@ module sdl_tb_link_monitor #(
           open_param = p;
           open_crc = frame_crc_bits(16'hFFFF, 36'(p), 16);
           open_words = 0;
+          open_bytes = 0;
+          open_ends = 0;
+          open_aimed = sdf_aimed && open_kind == OPEN_DATA;
+          sdf_aimed = 0;
+          open_resent = open_kind != OPEN_IDLE && classify(p[SEQ_W-1:0], last_d) == 1;
         end
         CW_SBF: begin
           if (bc_open) fault("SBF inside a broadcast frame");
           if (open_kind == OPEN_IDLE) fault("broadcast nested in an idle frame");
-          bc_open  = 1;
+          if (open_kind == OPEN_FCT) fault("broadcast nested in an FCT frame");
+          bc_open = 1;
           bc_param = p;
-          bc_crc   = frame_crc_bits(16'hFFFF, 36'(p), 16);
+          bc_crc = frame_crc_bits(16'hFFFF, 36'(p), 16);
           bc_words = 0;
+          bc_open_resent = classify(p[SEQ_W-1:0], last_b) == 1;
+          if (classify(p[SEQ_W-1:0], last_b) == 0) bc_first_times.push_back(edge_before_two);
         end
         CW_END: begin
           if (bc_open) close_bc_frame(p);
@@ -277,10 +437,18 @@ module sdl_tb_link_monitor #(
         CW_ACK: begin
           ack_words++;
           if (!cw_crc8_ok_tb(w)) fault($sformatf("ACK CRC-8 wrong %x", w.data));
+          else if (p[7]) acked_b = p[SEQ_W-1:0];
+          else acked_d = p[SEQ_W-1:0];
         end
         CW_NACK: begin
           nack_words++;
-          if (!cw_crc8_ok_tb(w)) fault($sformatf("NACK CRC-8 wrong %x", w.data));
+          if (!cw_crc8_ok_tb(w)) begin
+            fault($sformatf("NACK CRC-8 wrong %x", w.data));
+          end else begin
+            nack_last_d   = p[SEQ_W-1:0];
+            nack_polarity = p[7];
+            trace($sformatf("NACK polarity %0d last D %0d", p[7], p[SEQ_W-1:0]));
+          end
         end
         CW_FULL: begin
           full_words++;
@@ -296,6 +464,10 @@ module sdl_tb_link_monitor #(
       end else if (open_kind == OPEN_DATA) begin
         open_crc = frame_crc_bits(open_crc, {w.k, w.data}, 36);
         open_words++;
+        for (int i = 0; i < 4; i++) begin
+          if (!w.k[i]) open_bytes++;
+          else if (w.data[8*i+:8] == K_EOP || w.data[8*i+:8] == K_EEP) open_ends++;
+        end
       end else if (open_kind != OPEN_NONE) begin
         open_words++;
         open_crc = frame_crc_bits(open_crc, {w.k, w.data}, 36);
@@ -303,6 +475,10 @@ module sdl_tb_link_monitor #(
         fault($sformatf("data word %x outside a frame", w));
       end
     end
+  endfunction
+
+  function automatic bit is_cw_kind(input sdl_word_t w, input sdl_cw_e kind);
+    return is_cw(w) && cw_of(w.data) == kind;
   endfunction
 
   function automatic bit cw_crc8_ok_tb(input sdl_word_t w);
@@ -339,11 +515,23 @@ module sdl_tb_link_monitor #(
   always @(posedge clk) begin
     bit align_seen;
     bit abort_seen;
+    logic [NL-1:0] hit;
     align_seen = 0;
     abort_seen = 0;
+    hit = '0;
 
     for (int l = 0; l < NL; l++) begin
       if (word_valid[l] === 1'b1) begin
+        if (!word_err[l] && aim_matches(word[l]) && (hit == '0 || aim_all_lanes)) begin
+          hit[l] = 1'b1;
+          if (is_cw_kind(word[l], CW_SDF)) sdf_aimed = 1;
+          else if (open_kind == OPEN_DATA && !bc_open && (!is_cw(
+                  word[l]
+              ) || is_cw_kind(
+                  word[l], CW_END
+              )))
+            open_aimed = 1;
+        end
         if (word_err[l]) begin
           open_kind = OPEN_NONE;
           bc_open   = 0;
@@ -389,9 +577,20 @@ module sdl_tb_link_monitor #(
     end
     if (abort_seen) begin
       aborts++;
+      trace($sformatf("abort, %0d payload words", open_kind == OPEN_DATA ? open_words : 0));
+      abort_payload_words.push_back(open_kind == OPEN_DATA ? open_words : 0);
+      abort_times.push_back(edge_before);
       open_kind = OPEN_NONE;
       bc_open   = 0;
     end
+
+    if (hit != '0) begin
+      trace($sformatf("aimed %s hit on lanes %b", aim_kind.name(), hit));
+      aim_hits++;
+      hit_last_b = last_b;
+      aim_kind   = AIM_NONE;
+    end
+    aim_hit <= hit;
 
     for (int l = 0; l < NL; l++) if (tx_en[l] !== 1'b1) lane_down[l] = 1'b1;
     if (lane_down == '1) restart_armed = 1;
@@ -401,6 +600,9 @@ module sdl_tb_link_monitor #(
       open_kind = OPEN_NONE;
       bc_open   = 0;
     end
+
+    edge_before_two = edge_before;
+    edge_before = $time;
   end
 
 endmodule

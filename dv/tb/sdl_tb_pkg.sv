@@ -50,6 +50,27 @@ package sdl_tb_pkg;
     endfunction
   endclass
 
+  // AIMED ERRORS
+  // Word kinds that a test can aim a flip at. The payload kinds take a word number from 1.
+  typedef enum int {
+    AIM_NONE,
+    AIM_SDF,
+    AIM_DATA_WORD,
+    AIM_DATA_END,
+    AIM_SBF,
+    AIM_BC_WORD,
+    AIM_BC_END,
+    AIM_SFCT,
+    AIM_FCT_END,
+    AIM_SIF,
+    AIM_IDLE_END,
+    AIM_ACK,
+    AIM_NACK,
+    AIM_FULL,
+    AIM_CC,
+    AIM_ALIGN
+  } sdl_tb_aim_e;
+
   // PACKETS
   class sdl_tb_packet;
     byte unsigned data[$];

@@ -33,11 +33,32 @@ module sdl_tb_scoreboard #(
   sdl_tb_packet sending[NV];
   sdl_tb_packet receiving[NV];
 
+  // DELIVERY WATCH
+  // Bytes and packet ends delivered per VC, to time the beat that completes a given point
+  // of the stream.
+  longint unsigned delivered_bytes[NV];
+  longint unsigned delivered_ends[NV];
+  bit watch_armed = 0;
+  int unsigned watch_vc = 0;
+  longint unsigned watch_bytes = 0;
+  longint unsigned watch_ends = 0;
+  time watch_time = 0;
+
+  function automatic void watch_delivery(input int unsigned vc, input longint unsigned bytes,
+                                         input longint unsigned ends);
+    watch_vc = vc;
+    watch_bytes = bytes;
+    watch_ends = ends;
+    watch_armed = 1;
+  endfunction
+
   initial begin
     for (int v = 0; v < NV; v++) begin
-      streams[v]   = new($sformatf("%s vc%0d", NAME, v));
-      sending[v]   = null;
+      streams[v] = new($sformatf("%s vc%0d", NAME, v));
+      sending[v] = null;
       receiving[v] = null;
+      delivered_bytes[v] = 0;
+      delivered_ends[v] = 0;
     end
     bc_stream = new($sformatf("%s broadcast", NAME));
   end
@@ -132,6 +153,13 @@ module sdl_tb_scoreboard #(
         if (m_axis_req[v].tvalid === 1'b1 && m_axis_rsp[v].tready === 1'b1) begin
           if (receiving[v] == null) receiving[v] = new();
           take_beat(m_axis_req[v], receiving[v]);
+          delivered_bytes[v] += longint'($countones(m_axis_req[v].tkeep));
+          if (m_axis_req[v].tlast) delivered_ends[v]++;
+          if (watch_armed && watch_vc == v && delivered_bytes[v] >= watch_bytes &&
+              delivered_ends[v] >= watch_ends) begin
+            watch_armed = 0;
+            watch_time  = $time;
+          end
           if (m_axis_req[v].tlast) begin
             streams[v].check(receiving[v]);
             receiving[v] = null;

@@ -534,6 +534,138 @@ module sdl_tb_top #(
     end
   end
 
+  // RETRY TEST HOOKS
+  // A flip is aimed by arming the link monitor of the sending end. The monitor marks the
+  // target word one edge after the lane monitor delivered it, so at that edge the word's
+  // two halves were taken from tx_data three and two edges earlier. The flip is scheduled on
+  // the cable for the receive cycle that carries those bits, and the receive side checks
+  // that exactly the chosen line bits arrived inverted.
+  localparam int unsigned AIM_HISTORY = 3;
+  localparam int unsigned AIM_SPAN = 4;
+
+  int unsigned aim_character[ENDS];  // 0 to 3
+  int unsigned aim_bit[ENDS];  // 0 to 9, line order within the symbol
+  int unsigned aim_length[ENDS];  // adjacent line bits, 1 for a single flip
+  int unsigned aimed_flips[ENDS];
+  bit one_way_probe[ENDS];
+  int unsigned flips_landed[ENDS][NL];
+  int unsigned flips_missed[ENDS][NL];
+  time bc_accept_times[ENDS][$];
+
+  initial begin
+    for (int d = 0; d < ENDS; d++) begin
+      aim_character[d] = 0;
+      aim_bit[d] = 0;
+      aim_length[d] = 1;
+      aimed_flips[d] = 0;
+      one_way_probe[d] = 0;
+    end
+  end
+
+  function automatic logic [AIM_SPAN*20-1:0] aim_mask(input int unsigned d);
+    int unsigned first = (aim_character[d] / 2) * 20 + (aim_character[d] % 2) * 10 + aim_bit[d];
+    logic [AIM_SPAN*20-1:0] mask = '0;
+    for (int unsigned i = 0; i < aim_length[d]; i++) begin
+      if (first + i < AIM_SPAN * 20) mask[first+i] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  function automatic int unsigned aim_first_bit(input int unsigned d);
+    return (aim_character[d] / 2) * 20 + (aim_character[d] % 2) * 10 + aim_bit[d];
+  endfunction
+
+  for (genvar l = 0; l < NL; l++) begin : g_retry
+    logic [19:0] history_a[AIM_HISTORY];
+    logic [19:0] history_b[AIM_HISTORY];
+    time edges_a[AIM_HISTORY];
+    time edges_b[AIM_HISTORY];
+
+    sdl_tb_flip_check #(
+        .NAME($sformatf("flip check a_to_b lane%0d", l))
+    ) u_check_ab (
+        .rx_clk(rx_clk_b[l]),
+        .rx_data(rx_data_b[l]),
+        .cable_cycles(cable_cycles[0][l]),
+        .bit_offset(cable_offset[0][l]),
+        .invert(cable_invert[0][l]),
+        .landed(flips_landed[0][l]),
+        .missed(flips_missed[0][l])
+    );
+
+    sdl_tb_flip_check #(
+        .NAME($sformatf("flip check b_to_a lane%0d", l))
+    ) u_check_ba (
+        .rx_clk(rx_clk_a[l]),
+        .rx_data(rx_data_a[l]),
+        .cable_cycles(cable_cycles[1][l]),
+        .bit_offset(cable_offset[1][l]),
+        .invert(cable_invert[1][l]),
+        .landed(flips_landed[1][l]),
+        .missed(flips_missed[1][l])
+    );
+
+    always @(posedge clk_a) begin
+      longint unsigned now;
+      int unsigned ahead;
+      now = cable_cycles[0][l];
+      if (u_link_a.aim_hit[l] === 1'b1) begin
+        ahead = cable_delay[0][l] - AIM_HISTORY;
+        g_lane[l].u_cable_ab.flip_burst(ahead, aim_first_bit(0) + cable_offset[0][l],
+                                        aim_length[0]);
+        u_check_ab.expect_line(now + ahead, AIM_SPAN, {
+                               tx_data_a[l], history_a[0], history_a[1], history_a[2]}, aim_mask(0),
+                               edges_a[2]);
+        aimed_flips[0]++;
+      end
+      if (one_way_probe[0] && l == NL - 1) begin
+        one_way_probe[0] = 0;
+        u_check_ab.expect_line(now + cable_delay[0][l], 1, 80'(tx_data_a[l]), '0, $time);
+      end
+      for (int i = AIM_HISTORY - 1; i > 0; i--) begin
+        history_a[i] = history_a[i-1];
+        edges_a[i]   = edges_a[i-1];
+      end
+      history_a[0] = tx_data_a[l];
+      edges_a[0]   = $time;
+    end
+
+    always @(posedge clk_b) begin
+      longint unsigned now;
+      int unsigned ahead;
+      now = cable_cycles[1][l];
+      if (u_link_b.aim_hit[l] === 1'b1) begin
+        ahead = cable_delay[1][l] - AIM_HISTORY;
+        g_lane[l].u_cable_ba.flip_burst(ahead, aim_first_bit(1) + cable_offset[1][l],
+                                        aim_length[1]);
+        u_check_ba.expect_line(now + ahead, AIM_SPAN, {
+                               tx_data_b[l], history_b[0], history_b[1], history_b[2]}, aim_mask(1),
+                               edges_b[2]);
+        aimed_flips[1]++;
+      end
+      if (one_way_probe[1] && l == NL - 1) begin
+        one_way_probe[1] = 0;
+        u_check_ba.expect_line(now + cable_delay[1][l], 1, 80'(tx_data_b[l]), '0, $time);
+      end
+      for (int i = AIM_HISTORY - 1; i > 0; i--) begin
+        history_b[i] = history_b[i-1];
+        edges_b[i]   = edges_b[i-1];
+      end
+      history_b[0] = tx_data_b[l];
+      edges_b[0]   = $time;
+    end
+  end
+
+  always @(posedge clk_a) begin
+    if (rst_n_a === 1'b1 && s_bc_req_a.valid === 1'b1 && s_bc_rsp_a.ready === 1'b1)
+      bc_accept_times[0].push_back($time);
+  end
+
+  always @(posedge clk_b) begin
+    if (rst_n_b === 1'b1 && s_bc_req_b.valid === 1'b1 && s_bc_rsp_b.ready === 1'b1)
+      bc_accept_times[1].push_back($time);
+  end
+
   // CREDIT INVARIANT
   // First transmissions of a VC, in payload words, never exceed the credit granted by the
   // far end's first FCT transmissions. The check pauses from a core reset until both word
