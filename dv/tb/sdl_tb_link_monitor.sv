@@ -41,6 +41,7 @@ module sdl_tb_link_monitor #(
   longint unsigned credit_words[MAX_VCS];  // credit granted by first FCT transmissions
   longint unsigned sent_bytes[MAX_VCS];  // data characters of first transmissions
   longint unsigned sent_ends[MAX_VCS];  // EOP and EEP markers of first transmissions
+  int unsigned packet_words[MAX_VCS];  // words of the open packet in first transmissions
   logic [MAX_LANES-1:0] align_mask = '0;
 
   // FRAME STATE
@@ -68,6 +69,7 @@ module sdl_tb_link_monitor #(
   bit bc_open_resent = 0;
   int unsigned open_bytes = 0;
   int unsigned open_ends = 0;
+  int unsigned open_tail_words = 0;  // payload words after the last packet end
 
   // EDGE TIMES
   // A word is seen here one edge after the lane monitor took its second half, which was
@@ -111,6 +113,7 @@ module sdl_tb_link_monitor #(
   time aimed_end_time = 0;  // edge that took the second half of its END
   longint unsigned aimed_bytes = 0;  // first transmission bytes of its VC up to its end
   longint unsigned aimed_ends = 0;
+  int unsigned aimed_packet_words = 0;  // words of its VC's open packet after its END
 
   function automatic void aim(input sdl_tb_aim_e kind, input int unsigned index,
                               input bit all_lanes, input bit resend_only);
@@ -177,6 +180,7 @@ module sdl_tb_link_monitor #(
         CW_FULL: return aim_kind == AIM_FULL;
         CW_CC: return aim_kind == AIM_CC;
         CW_ALIGN: return aim_kind == AIM_ALIGN;
+        CW_IDLE: return aim_kind == AIM_IDLE;
         default: return 0;
       endcase
     end
@@ -199,6 +203,7 @@ module sdl_tb_link_monitor #(
       credit_words[v] = 0;
       sent_bytes[v] = 0;
       sent_ends[v] = 0;
+      packet_words[v] = 0;
     end
   end
 
@@ -237,6 +242,7 @@ module sdl_tb_link_monitor #(
       credit_words[v] = 0;
       sent_bytes[v] = 0;
       sent_ends[v] = 0;
+      packet_words[v] = 0;
     end
   endfunction
 
@@ -312,6 +318,8 @@ module sdl_tb_link_monitor #(
           sent_words[vc] += longint'(open_words);
           sent_bytes[vc] += longint'(open_bytes);
           sent_ends[vc] += longint'(open_ends);
+          if (open_ends != 0) packet_words[vc] = open_tail_words;
+          else packet_words[vc] += open_tail_words;
         end else if (kind == 1) begin
           data_resent++;
         end else begin
@@ -326,6 +334,7 @@ module sdl_tb_link_monitor #(
           aimed_end_time = edge_before;
           aimed_bytes = sent_bytes[vc];
           aimed_ends = sent_ends[vc];
+          aimed_packet_words = packet_words[vc];
         end
       end
       OPEN_FCT: begin
@@ -405,7 +414,15 @@ module sdl_tb_link_monitor #(
           w.data
       ))
         CW_SDF, CW_SFCT, CW_SIF: begin
-          if (open_kind != OPEN_NONE) fault("start word inside an open frame");
+          lane_lost = 0;
+          if (open_kind != OPEN_NONE) begin
+            fault($sformatf(
+                  "start word %x inside an open frame (start p %04x, %0d payload words)",
+                  w.data,
+                  open_param,
+                  open_words
+                  ));
+          end
           if (bc_open) fault("start word inside a broadcast frame");
           open_kind = cw_of(w.data) == CW_SDF ? OPEN_DATA :
               cw_of(w.data) == CW_SFCT ? OPEN_FCT : OPEN_IDLE;
@@ -414,6 +431,7 @@ module sdl_tb_link_monitor #(
           open_words = 0;
           open_bytes = 0;
           open_ends = 0;
+          open_tail_words = 0;
           open_aimed = sdf_aimed && open_kind == OPEN_DATA;
           sdf_aimed = 0;
           open_resent = open_kind != OPEN_IDLE && classify(p[SEQ_W-1:0], last_d) == 1;
@@ -432,7 +450,7 @@ module sdl_tb_link_monitor #(
         CW_END: begin
           if (bc_open) close_bc_frame(p);
           else if (open_kind != OPEN_NONE) close_data_frame(p);
-          else fault("END with no frame open");
+          else if (!lane_lost) fault("END with no frame open");
         end
         CW_ACK: begin
           ack_words++;
@@ -464,15 +482,20 @@ module sdl_tb_link_monitor #(
       end else if (open_kind == OPEN_DATA) begin
         open_crc = frame_crc_bits(open_crc, {w.k, w.data}, 36);
         open_words++;
+        open_tail_words++;
         for (int i = 0; i < 4; i++) begin
-          if (!w.k[i]) open_bytes++;
-          else if (w.data[8*i+:8] == K_EOP || w.data[8*i+:8] == K_EEP) open_ends++;
+          if (!w.k[i]) begin
+            open_bytes++;
+          end else if (w.data[8*i+:8] == K_EOP || w.data[8*i+:8] == K_EEP) begin
+            open_ends++;
+            open_tail_words = 0;
+          end
         end
       end else if (open_kind != OPEN_NONE) begin
         open_words++;
         open_crc = frame_crc_bits(open_crc, {w.k, w.data}, 36);
       end else begin
-        fault($sformatf("data word %x outside a frame", w));
+        if (!lane_lost) fault($sformatf("data word %x outside a frame", w));
       end
     end
   endfunction
@@ -490,7 +513,8 @@ module sdl_tb_link_monitor #(
         {
           "frames %0d, data %0d new %0d resent, fct %0d new %0d resent, ",
           "broadcast %0d new %0d resent %0d delayed, idle %0d, ack %0d, nack %0d, ",
-          "full %0d, align %0d, abort %0d, polarity flips %0d, sequence jumps %0d"
+          "full %0d, align %0d, abort %0d, polarity flips %0d, sequence jumps %0d, ",
+          "lanes stopped in a frame %0d"
         },
         frames_ended,
         data_new,
@@ -507,8 +531,28 @@ module sdl_tb_link_monitor #(
         align_columns,
         aborts,
         polarity_flips,
-        sequence_jumps
+        sequence_jumps,
+        lane_losses
     );
+  endfunction
+
+  // LANE LOSS
+  // A lane that leaves Active stops taking words from the multi-lane layer at once, while
+  // its own mask bit clears a cycle later, so a column can lose the words striped to it.
+  // The abort ALIGN of the mask change follows, and the frames open here are closed when a
+  // lane that carried link words in the last column stops or turns to lane layer words.
+  logic [NL-1:0] carrying = '0;  // lanes with a link word in the last column
+  int unsigned lane_losses = 0;
+  bit lane_lost = 0;  // words lost, until the next start word or abort
+
+  function automatic bit lane_layer_word(input sdl_word_t w);
+    if (!is_cw(w)) return 0;
+    case (cw_of(
+        w.data
+    ))
+      CW_INIT1, CW_INIT2, CW_INIT3, CW_LOS, CW_STANDBY: return 1;
+      default: return 0;
+    endcase
   endfunction
 
   // COLUMNS
@@ -516,9 +560,30 @@ module sdl_tb_link_monitor #(
     bit align_seen;
     bit abort_seen;
     logic [NL-1:0] hit;
+    logic [NL-1:0] column;
+    logic [NL-1:0] stopped;
     align_seen = 0;
     abort_seen = 0;
     hit = '0;
+
+    column = '0;
+    for (int l = 0; l < NL; l++) begin
+      if (word_valid[l] === 1'b1 && (word_err[l] || !lane_layer_word(word[l]))) column[l] = 1'b1;
+    end
+    for (int l = 0; l < NL; l++) begin
+      if (tx_en[l] !== 1'b1) column[l] = 1'b0;
+    end
+    if (word_valid != '0 || tx_en == '0) begin
+      stopped = carrying & ~column & align_mask[NL-1:0];
+      if (stopped != '0 && (open_kind != OPEN_NONE || bc_open)) begin
+        lane_losses++;
+        trace($sformatf("lanes %b stopped with a frame open", stopped));
+        open_kind = OPEN_NONE;
+        bc_open   = 0;
+        lane_lost = 1;
+      end
+      carrying = column;
+    end
 
     for (int l = 0; l < NL; l++) begin
       if (word_valid[l] === 1'b1) begin
@@ -577,6 +642,7 @@ module sdl_tb_link_monitor #(
     end
     if (abort_seen) begin
       aborts++;
+      lane_lost = 0;
       trace($sformatf("abort, %0d payload words", open_kind == OPEN_DATA ? open_words : 0));
       abort_payload_words.push_back(open_kind == OPEN_DATA ? open_words : 0);
       abort_times.push_back(edge_before);

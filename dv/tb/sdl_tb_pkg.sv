@@ -68,7 +68,8 @@ package sdl_tb_pkg;
     AIM_NACK,
     AIM_FULL,
     AIM_CC,
-    AIM_ALIGN
+    AIM_ALIGN,
+    AIM_IDLE
   } sdl_tb_aim_e;
 
   // PACKETS

@@ -262,8 +262,9 @@ task automatic test_frame_positions(input sdl_tb_aim_e kinds[$], input int unsig
   retry_summary(what);
 endtask
 
-// Control words inside and between frames: ACK, FULL, CC and ALIGN, one lane and, for
-// the column words, every lane.
+// Control words inside and between frames: ACK, FULL, CC and ALIGN, one lane and, for the
+// column words, every lane. With one lane the stream has no gaps and so no IDLE fill words,
+// which are aimed at only when there are several lanes.
 task automatic test_control_words();
   sdl_tb_rand rng = new(seed, 32'hA1A2);
   sdl_tb_aim_e kinds[4] = '{AIM_ACK, AIM_FULL, AIM_CC, AIM_ALIGN};
@@ -283,6 +284,7 @@ task automatic test_control_words();
     for (int c = 0; c < 4; c++) begin
       one_aimed_error(n++ % 2, AIM_CC, 0, c, rng.below(10), 1, 1, quiet);
       one_aimed_error(n++ % 2, AIM_ALIGN, 0, c, rng.below(10), 1, 1, quiet);
+      one_aimed_error(n++ % 2, AIM_IDLE, 0, c, rng.below(10), 1, 0, quiet);
     end
   end
   drain(200_000);
@@ -397,6 +399,47 @@ task automatic test_bursts();
   retry_summary("bursts");
 endtask
 
+// RANDOM FLIPS ON AN IDLE LINK
+// No traffic, so the streams are idle frames, ACK, FULL, CC and ALIGN words. Single flips
+// at random bits, one at a time, alternating between the directions.
+task automatic test_idle_link_flips();
+  int unsigned quiet;
+  int unsigned before_ab;
+  int unsigned before_ba;
+  int unsigned flips_before;
+  int unsigned d;
+  wait_link_up(50_000, "reset");
+  set_retry_bucket();
+  quiet = settle_quiet();
+  cycles(2_000);
+  for (int k = 0; k < 24; k++) begin
+    d = k % 2;
+    before_ab = episodes(0);
+    before_ba = episodes(1);
+    flips_before = cable_flips[d][k%NL];
+    cable_flip_requests[d][k%NL]++;
+    cycles(4);
+    if (cable_flips[d][k%NL] == flips_before) tb_error("random flip not placed");
+    retry_flips[d]++;
+    settle_episodes(before_ab, before_ba, d == 0, d == 1, quiet, $sformatf(
+                    "random flip %0d on an idle link, %s lane %0d", k, direction(d), k % NL));
+  end
+  for (int d = 0; d < ENDS; d++) begin
+    if (episodes(d) != retry_expected[d])
+      tb_error($sformatf(
+               "%s: %0d retry episodes for %0d random flips",
+               direction(
+                   d
+               ),
+               episodes(
+                   d
+               ),
+               retry_expected[d]
+               ));
+  end
+  check_no_lane_drop();
+endtask
+
 // ONE-WAY TIMES
 // Measured on the last lane, which has the longest cable, from the transmit edge that takes
 // a cycle to the receive edge at which the far codec samples its first bit.
@@ -423,7 +466,9 @@ endtask
 // A single-bit error in every position of a maximum data frame from A to B, over the 100 m
 // cable. From the corrupted frame's END at B's input (its END on A's wire plus the one-way
 // time) to the beat at B's VC port that completes its resent copy, against the round trip
-// plus one maximum frame time plus 64 cycles.
+// plus one maximum frame time plus 64 cycles. Only frames whose last word ends a beat at the
+// VC port are measured, because a beat that the frame shares with the next frame of its VC
+// leaves the port only when that frame arrives.
 task automatic test_retry_target();
   sdl_tb_rand rng = new(seed, 32'hA1A6);
   int unsigned quiet;
@@ -441,8 +486,15 @@ task automatic test_retry_target();
   set_retry_bucket();
   measure_one_way();
   limit = real'(one_way[0] + one_way[1]) / CLOCK_PERIOD_PS + real'(MAX_FRAME_CYCLES) + 64.0;
+
+  // Packets of 1023 bytes take 256 words with their EOP, so maximum frames keep ending on
+  // beat boundaries.
   set_traffic(1, 2000, 0, 100);
-  for (int v = 0; v < NV; v++) source_enable[1][v] = v == 0;
+  for (int v = 0; v < NV; v++) begin
+    source_min_bytes[0][v] = 1023;
+    source_max_bytes[0][v] = 1023;
+    source_enable[1][v] = v == 0;
+  end
   source_gap[1][0] = 80;
   quiet = settle_quiet();
   cycles(4_000);
@@ -466,7 +518,8 @@ task automatic test_retry_target();
         cycles(quiet);
         continue;
       end
-      if (u_link_a.aimed_words != MAX_FRAME_WORDS || !u_link_a.aimed_new) begin
+      if (u_link_a.aimed_words != MAX_FRAME_WORDS || !u_link_a.aimed_new ||
+          u_link_a.aimed_packet_words % DP != 0) begin
         cycles(quiet);
         continue;
       end
@@ -482,6 +535,7 @@ task automatic test_retry_target();
       end else begin
         latency = real'(u_score_ab.watch_time - u_link_a.aimed_end_time - one_way[0]) /
             CLOCK_PERIOD_PS;
+        tb_note($sformatf("position %0d: delivered %0.1f cycles after the END", p, latency));
         measured++;
         done = 1;
         if (latency > worst) begin
@@ -1021,6 +1075,10 @@ task automatic run_retry_test(output bit found);
     "retry_bursts": begin
       power_up(20);
       test_bursts();
+    end
+    "retry_idle_link": begin
+      power_up(20);
+      test_idle_link_flips();
     end
     "retry_target": begin
       set_cables(CABLE_100M_CYCLES);
