@@ -232,6 +232,198 @@ The reference model's self-check builds on its own:
    verilator --binary --timing --timescale 1ps/1fs dv/tb/sdl_tb_pkg.sv \
        dv/tb/sdl_tb_selftest.sv --top-module sdl_tb_selftest
 
+Retry layer at the top level
+----------------------------
+
+These tests put errors on the cable between the two codecs and check the retry layer from
+the outside. They run in both builds except the two target tests and
+``bc_latency_window``, which run in the large build only, because the targets are the
+large build's.
+
+Aiming a flip
+~~~~~~~~~~~~~
+
+A test arms the link monitor of the sending end with a word kind and position (start word,
+payload word n or END of a data, broadcast, FCT or idle frame, an ACK, NACK, FULL, CC,
+ALIGN or IDLE word, optionally only inside a resent frame). The monitor marks the first
+word that matches, and the testbench then schedules the flip with the cable's
+``flip_burst`` for the receive cycle that carries that word, from the cable delay, the
+receive bit offset and the character and bit chosen. A flip can cover one character bit,
+a burst of adjacent line bits, or the same column word on every lane.
+
+A receive-side check (``sdl_tb_flip_check``, one per lane and direction) rebuilds the line
+bits from ``rx_data`` and the bit offset, and compares them with the bits that the sender
+put on ``tx_data``. Every flip must show up as exactly the chosen bits inverted, or the test
+fails. The same check measures the one-way time of a lane, from the transmit edge that
+takes a cycle to the receive edge at which the far codec samples its first bit.
+
+Checks
+~~~~~~
+
+- Every packet and broadcast arrives once and in order (the scoreboards), and the wire
+  checks of the link monitors hold throughout.
+- A flip on the cable from end X is answered by the far end's NACK, so X's transmit stream
+  changes polarity once. After each error we wait for the expected episodes and then for a
+  quiet time of about two round trips plus six frame times, and the counts of polarity
+  changes on both streams must be exactly as expected. At the end the totals must match the
+  errors placed.
+- The retry tests set BUCKET.LEAK to 16 good words at both ends. They place an error every
+  thousand-odd cycles, and with the reset value of 1024 about eight isolated errors in a few
+  thousand words take a lane down, which is specified behaviour and not a retry episode.
+  At the end no lane may show a bucket overflow or a loss of signal (LANE_BUCKET_OVF and
+  LANE_LOS read over APB).
+- When a lane that carried link words stops in the middle of a frame (``tx_en`` low, or
+  lane layer words), the link monitor closes the open frames, because the words striped to
+  that lane in the cycle before its mask bit cleared are lost and the abort ALIGN of the
+  mask change follows. Until the next start word or abort it does not report an END or a
+  data word outside a frame.
+- The link monitor also faults a broadcast frame placed inside an FCT frame, besides the
+  idle frame check it had.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``retry_data_positions``
+     - one flip in each word of a data frame, the start word and END in each character
+       and payload words 1 to 64 with the character rotating, alternating directions,
+       traffic with packets up to 1,000 bytes
+     - one episode per flip, nothing lost
+   * - ``retry_bc_positions``, ``retry_fct_positions``, ``retry_idle_positions``
+     - one flip in each character of each word of broadcast, FCT and idle frames
+     - as above
+   * - ``retry_control_words``
+     - flips in each character of ACK, FULL, CC and ALIGN words, and in the large build
+       also of CC and ALIGN on all four lanes at once and of IDLE fill words
+     - as above (DR-1, DR-6)
+   * - ``retry_lost_nack``
+     - an error from A to B, then B's NACK damaged in each character in turn, and in a
+       fifth round the repeated NACK damaged as well
+     - one episode in each direction per round, B sends at least two NACK words (three in
+       the fifth round)
+   * - ``retry_second_error``
+     - an error, then a second one in the start word, a payload word or END of a resent
+       frame, 100 m cable
+     - two episodes per round, nothing lost
+   * - ``retry_bursts``
+     - bursts of 2 to 40 adjacent line bits starting in payload words, start words and
+       END words
+     - one episode per burst
+   * - ``retry_idle_link``
+     - 24 single flips at random bits of an idle link, alternating directions
+     - one episode per flip
+   * - ``bc_back_to_back``
+     - broadcasts as fast as the ports take them, flips in each character of their words,
+       then errors in the B resend burst that follows a data error, aimed at a resent
+       broadcast that the far end had not accepted
+     - one episode per flip, two per resend round, at least eight resend rounds placed,
+       at least 200 broadcasts each way (DR-8)
+   * - ``bc_stall``
+     - B's broadcast sink stopped for 4,000 cycles while A offers broadcasts every cycle
+     - A's port refuses for at least 3,000 of those cycles and never runs more than the B
+       window plus its transmit register (5) ahead of B's deliveries, nothing lost, no
+       episode (DR-2)
+   * - ``bc_stall_peer_reset``
+     - B's sink stopped with at least four of A's broadcasts waiting, then a core reset of
+       A, then new broadcasts from A with the sink still stopped
+     - A accepts at least 4 and at most 5 new broadcasts, and every new broadcast arrives
+       once the sink runs again (R2-3)
+   * - ``bc_idle``
+     - broadcasts at random times on a link without data traffic for 60,000 cycles
+     - no retry episode, no broadcast inside an idle or FCT frame, at least 500
+       broadcasts each way (R2-5)
+   * - ``retry_reset_a``, ``retry_reset_b``
+     - an error from A to B, and a core reset of A or of B as B's NACK goes out
+     - only the losses of a peer reset, PEER_RESET set in IRQ_STATUS at the other end, no
+       episode after the link is back, at least 10 packets each way after the reset
+   * - ``retry_full_reconnect``
+     - mixed frame lengths from A to B at full rate over the 100 m cable, the B to A cable
+       pulled for 3,000 cycles and plugged back
+     - nothing lost or duplicated, FULL and resent data frames on A's wire after the
+       reconnect, traffic resumes (DR-9)
+   * - ``retry_target``
+     - see below
+     - retry target (DR-7)
+   * - ``bc_latency``, ``bc_latency_window``
+     - see below
+     - broadcast target (DR-4)
+
+Targets
+~~~~~~~
+
+Both targets are measured on the wire and at the ports, in the large build.
+
+- Retry (``retry_target``): 100 m cable (156 cycles each way), one single-bit error in
+  each position of a maximum data frame from A to B (start word, 64 payload words, END).
+  We take the corrupted frame's END as it leaves A's PHY interface, add the measured one-way
+  time of the slowest lane, and time the beat at B's VC port that completes the resent
+  copy. The limit is the sum of the two measured one-way times plus 33 plus 64 cycles.
+  Packets of 1,023 bytes keep the maximum frames on beat boundaries, and only frames whose
+  last word completes a beat are measured, because a beat shared with the next frame of
+  the VC leaves the port only when that frame arrives.
+- Broadcast (``bc_latency``): from acceptance at the broadcast port to the clock edge at
+  which the PHY takes the first half of its SBF, against 33 + 16 cycles. In normal traffic
+  the broadcasts are offered one at a time, 120 to 300 cycles apart, so the B window never
+  fills. In the retry phase, 40 rounds each provoke a NACK and offer four broadcasts at A
+  timed to arrive about when the NACK does, with a varying lead. At least one round must
+  have the resend cut a maximum frame after 48 or more payload words with four broadcasts
+  unacknowledged.
+- ``bc_latency_window`` offers broadcasts as fast as the ports take them over the 100 m
+  cable, so the B window is full most of the time, and holds every accepted broadcast to
+  the same limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (large build)
+     - Measured
+     - Limit
+     - Make target
+   * - Retry, worst of 62 positions measured
+     - 450.2 cycles after the END, at payload word 64
+     - 423.5 (326.5 + 33 + 64)
+     - ``make test-large``
+   * - Broadcast, normal traffic
+     - 13 cycles
+     - 49
+     - ``make test-large``
+   * - Broadcast, during a retry
+     - 19 cycles
+     - 49
+     - ``make test-large``
+   * - Broadcast, B window full
+     - 383 cycles
+     - 49
+     - ``make test-large``
+
+The retry figure is over its limit, and ``retry_target`` and ``bc_latency_window`` are
+listed in ``known_fail_large.list``. The retry latency grows with the position of the
+error by about one frame time, from 413 cycles for an error in the start word. Our
+one-way times run from PHY pin to PHY pin, so the round trip leaves out the transmit and
+receive pipelines of the lanes and the multi-lane layer in both directions, while the
+corrupted END is taken at the far PHY input rather than at ``sdl_rrx``. The plan's budget
+counts the round trip from an ``sdl_rtx`` output to the far ``sdl_rrx`` input. Which of the
+two the target means has to be settled in the specification. A full B window holds a
+broadcast that the port has accepted for about one round trip.
+
+Limits of these tests
+~~~~~~~~~~~~~~~~~~~~~
+
+- A flip is aimed only at the first word of the chosen kind after the test arms the
+  monitor, so which frame of the traffic is hit is left to the traffic.
+- A resent broadcast that the far end already holds is dropped as a duplicate, and an
+  error in it falls into the first episode. ``bc_back_to_back`` therefore aims its second
+  error only at resent broadcasts numbered after the last one the far end had accepted.
+- With one lane the word stream has no gaps, so IDLE fill words, CC and ALIGN on all lanes
+  are aimed at in the large build only.
+- The zero-episode check of ``bc_idle`` was not shown to fire with a deliberate error. The
+  same comparison of episode counts fired in the other tests.
+
 Data link layer unit testbench
 ------------------------------
 

@@ -562,17 +562,17 @@ module sdl_tb_top #(
     end
   end
 
-  function automatic logic [AIM_SPAN*20-1:0] aim_mask(input int unsigned d);
-    int unsigned first = (aim_character[d] / 2) * 20 + (aim_character[d] % 2) * 10 + aim_bit[d];
-    logic [AIM_SPAN*20-1:0] mask = '0;
-    for (int unsigned i = 0; i < aim_length[d]; i++) begin
-      if (first + i < AIM_SPAN * 20) mask[first+i] = 1'b1;
-    end
-    return mask;
-  endfunction
-
+  // character c is in the first or second symbol of cycle c / 2
   function automatic int unsigned aim_first_bit(input int unsigned d);
     return (aim_character[d] / 2) * 20 + (aim_character[d] % 2) * 10 + aim_bit[d];
+  endfunction
+
+  function automatic logic [AIM_SPAN*20-1:0] aim_mask(input int unsigned d);
+    logic [AIM_SPAN*20-1:0] mask = '0;
+    for (int unsigned i = 0; i < aim_length[d]; i++) begin
+      if (aim_first_bit(d) + i < AIM_SPAN * 20) mask[aim_first_bit(d)+i] = 1'b1;
+    end
+    return mask;
   endfunction
 
   for (genvar l = 0; l < NL; l++) begin : g_retry

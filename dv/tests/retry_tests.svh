@@ -71,11 +71,10 @@ task automatic settle_episodes(input int unsigned before_ab, input int unsigned 
   int unsigned limit = 8 * quiet;
   retry_expected[0] += expect_ab;
   retry_expected[1] += expect_ba;
-  while ((episodes(
-      0
-  ) - before_ab < expect_ab || episodes(
-      1
-  ) - before_ba < expect_ba) && waited < limit) begin
+  forever begin
+    seen_ab = episodes(0) - before_ab;
+    seen_ba = episodes(1) - before_ba;
+    if ((seen_ab >= expect_ab && seen_ba >= expect_ba) || waited == limit) break;
     @(posedge clk_a);
     waited++;
   end
@@ -176,12 +175,8 @@ endtask
 // must match the errors.
 task automatic retry_summary(input string what);
   int unsigned landed[ENDS];
-  int unsigned missed[ENDS];
   check_no_lane_drop();
-  for (int d = 0; d < ENDS; d++) begin
-    landed[d] = 0;
-    missed[d] = 0;
-  end
+  for (int d = 0; d < ENDS; d++) landed[d] = 0;
   for (int l = 0; l < NL; l++) begin
     landed[0] += flips_landed[0][l];
     landed[1] += flips_landed[1][l];
@@ -500,7 +495,7 @@ task automatic test_retry_target();
   cycles(4_000);
   for (int p = 0; p <= MAX_FRAME_WORDS + 1; p++) begin
     done = 0;
-    for (attempts = 0; attempts < 8 && !done; attempts++) begin
+    for (attempts = 0; attempts < 24 && !done; attempts++) begin
       frames_before = u_link_a.aimed_frames;
       if (p == 0) aim_flip(0, AIM_SDF, 0, p % 4, rng.below(10), 1, 0, 0, placed);
       else if (p > MAX_FRAME_WORDS)
@@ -520,6 +515,13 @@ task automatic test_retry_target();
       end
       if (u_link_a.aimed_words != MAX_FRAME_WORDS || !u_link_a.aimed_new ||
           u_link_a.aimed_packet_words % DP != 0) begin
+        tb_note($sformatf(
+                "position %0d: frame of %0d words, %s, %0d words into its packet, not measured",
+                p,
+                u_link_a.aimed_words,
+                u_link_a.aimed_new ? "new" : "resent",
+                u_link_a.aimed_packet_words
+                ));
         cycles(quiet);
         continue;
       end
