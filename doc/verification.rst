@@ -384,8 +384,8 @@ Both targets are measured on the wire and at the ports, in the large build.
      - Measured
      - Limit
      - Make target
-   * - Retry, worst of 62 positions measured
-     - 450.2 cycles after the END, at payload word 64
+   * - Retry, worst of all 66 positions
+     - 447.2 cycles after the END, error in payload word 63
      - 423.5 (326.5 + 33 + 64)
      - ``make test-large``
    * - Broadcast, normal traffic
@@ -401,9 +401,10 @@ Both targets are measured on the wire and at the ports, in the large build.
      - 49
      - ``make test-large``
 
-The retry figure is over its limit, and ``retry_target`` and ``bc_latency_window`` are
-listed in ``known_fail_large.list``. The retry latency grows with the position of the
-error by about one frame time, from 413 cycles for an error in the start word. Our
+The retry figure is over its limit at 44 of the 66 positions, and ``retry_target`` and
+``bc_latency_window`` are listed in ``known_fail_large.list``. The retry latency grows
+with the position of the error by about one frame time, from 413 to 415 cycles for errors
+in the first words of the frame, because a later error sends the NACK later. Our
 one-way times run from PHY pin to PHY pin, so the round trip leaves out the transmit and
 receive pipelines of the lanes and the multi-lane layer in both directions, while the
 corrupted END is taken at the far PHY input rather than at ``sdl_rrx``. The plan's budget
