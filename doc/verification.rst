@@ -422,8 +422,8 @@ Limits of these tests
   error only at resent broadcasts numbered after the last one the far end had accepted.
 - With one lane the word stream has no gaps, so IDLE fill words, CC and ALIGN on all lanes
   are aimed at in the large build only.
-- The zero-episode check of ``bc_idle`` was not shown to fire with a deliberate error. The
-  same comparison of episode counts fired in the other tests.
+- A flip on an ALIGN or CC word is checked for its single episode and for delivery, but
+  its delivery time is not held to the retry target, which only ``retry_target`` measures.
 
 Data link layer unit testbench
 ------------------------------
