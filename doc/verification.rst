@@ -276,7 +276,8 @@ Checks
   lane layer words), the link monitor closes the open frames, because the words striped to
   that lane in the cycle before its mask bit cleared are lost and the abort ALIGN of the
   mask change follows. Until the next start word or abort it does not report an END or a
-  data word outside a frame.
+  data word outside a frame. A number that the next frame of a space skips is owed, and
+  the next copy of that frame counts as its first transmission for the credit check.
 - The link monitor also faults a broadcast frame placed inside an FCT frame, besides the
   idle frame check it had.
 

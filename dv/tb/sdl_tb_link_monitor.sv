@@ -236,6 +236,7 @@ module sdl_tb_link_monitor #(
     restart_pending_d = 0;
     restarts++;
     last_d = '1;
+    owed_d = '0;
     polarity_seen = 0;
     foreach (sent_words[v]) begin
       sent_words[v] = 0;
@@ -249,6 +250,7 @@ module sdl_tb_link_monitor #(
   function automatic void restart_b();
     restart_pending_b = 0;
     last_b = '1;
+    owed_b = '0;
   endfunction
 
   bit retry_trace = 0;
@@ -312,8 +314,12 @@ module sdl_tb_link_monitor #(
         if (open_param[15:11] != 0)
           fault($sformatf("SDF p %04x has nonzero spare bits", open_param));
         kind = classify(seq, last_d);
-        if (kind == 0) begin
-          last_d = seq;
+        if (kind == 1 && owed_d[seq]) begin
+          owed_d[seq] = 1'b0;
+          kind = 3;
+        end
+        if (kind == 0 || kind == 3) begin
+          if (kind == 0) last_d = seq;
           data_new++;
           sent_words[vc] += longint'(open_words);
           sent_bytes[vc] += longint'(open_bytes);
@@ -323,14 +329,15 @@ module sdl_tb_link_monitor #(
         end else if (kind == 1) begin
           data_resent++;
         end else begin
-          sequence_jumps++;
+          note_jump_d(seq);
           last_d = seq;
         end
+        jump_excused_d = 0;
         if (open_aimed) begin
           aimed_frames++;
           aimed_words = open_words;
           aimed_vc = vc;
-          aimed_new = kind == 0;
+          aimed_new = kind == 0 || kind == 3;
           aimed_end_time = edge_before;
           aimed_bytes = sent_bytes[vc];
           aimed_ends = sent_ends[vc];
@@ -343,16 +350,21 @@ module sdl_tb_link_monitor #(
         if (open_words != 0) fault("FCT frame with payload");
         if (mult == 0) fault("FCT with multiplier 0");
         kind = classify(seq, last_d);
-        if (kind == 0) begin
-          last_d = seq;
+        if (kind == 1 && owed_d[seq]) begin
+          owed_d[seq] = 1'b0;
+          kind = 3;
+        end
+        if (kind == 0 || kind == 3) begin
+          if (kind == 0) last_d = seq;
           fct_new++;
           credit_words[vc] += FCT_UNIT_WORDS * mult;
         end else if (kind == 1) begin
           fct_resent++;
         end else begin
-          sequence_jumps++;
+          note_jump_d(seq);
           last_d = seq;
         end
+        jump_excused_d = 0;
       end
       OPEN_IDLE: begin
         note_polarity(open_param[7]);
@@ -391,15 +403,20 @@ module sdl_tb_link_monitor #(
     seq = bc_param[SEQ_W-1:0];
     if (restart_armed && restart_pending_b && seq == 0 && !bc_param[7]) restart_b();
     kind = classify(seq, last_b);
-    if (kind == 0) begin
-      last_b = seq;
+    if (kind == 1 && owed_b[seq]) begin
+      owed_b[seq] = 1'b0;
+      kind = 3;
+    end
+    if (kind == 0 || kind == 3) begin
+      if (kind == 0) last_b = seq;
       bc_new++;
     end else if (kind == 1) begin
       bc_resent++;
     end else begin
-      sequence_jumps++;
+      note_jump_b(seq);
       last_b = seq;
     end
+    jump_excused_b = 0;
   endfunction
 
   function automatic void link_word(input sdl_word_t w);
@@ -545,6 +562,29 @@ module sdl_tb_link_monitor #(
   int unsigned lane_losses = 0;
   bit lane_lost = 0;  // words lost, until the next start word or abort
 
+  // The first frame closed in a space after a lane loss may skip numbers whose frames were
+  // cut. Those numbers are owed, and their next copy counts as a first transmission.
+  bit jump_excused_d = 0;
+  bit jump_excused_b = 0;
+  logic [SEQ_MOD-1:0] owed_d = '0;
+  logic [SEQ_MOD-1:0] owed_b = '0;
+
+  function automatic void note_jump_d(input logic [SEQ_W-1:0] seq);
+    if (!jump_excused_d) begin
+      sequence_jumps++;
+      return;
+    end
+    for (logic [SEQ_W-1:0] n = SEQ_W'(last_d + 1); n != seq; n++) owed_d[n] = 1'b1;
+  endfunction
+
+  function automatic void note_jump_b(input logic [SEQ_W-1:0] seq);
+    if (!jump_excused_b) begin
+      sequence_jumps++;
+      return;
+    end
+    for (logic [SEQ_W-1:0] n = SEQ_W'(last_b + 1); n != seq; n++) owed_b[n] = 1'b1;
+  endfunction
+
   function automatic bit lane_layer_word(input sdl_word_t w);
     if (!is_cw(w)) return 0;
     case (cw_of(
@@ -579,8 +619,10 @@ module sdl_tb_link_monitor #(
         lane_losses++;
         trace($sformatf("lanes %b stopped with a frame open", stopped));
         open_kind = OPEN_NONE;
-        bc_open   = 0;
+        bc_open = 0;
         lane_lost = 1;
+        jump_excused_d = 1;
+        jump_excused_b = 1;
       end
       carrying = column;
     end
