@@ -103,6 +103,7 @@ module sdl_tb_link_monitor #(
   logic [NL-1:0] aim_hit = '0;
   int unsigned aim_hits = 0;
   bit open_aimed = 0;
+  bit hit_in_data_frame = 0;  // the last hit was in a data frame and not in a broadcast
   bit sdf_aimed = 0;
 
   // last data frame that held an aimed word, recorded at its END
@@ -632,12 +633,8 @@ module sdl_tb_link_monitor #(
         if (!word_err[l] && aim_matches(word[l]) && (hit == '0 || aim_all_lanes)) begin
           hit[l] = 1'b1;
           if (is_cw_kind(word[l], CW_SDF)) sdf_aimed = 1;
-          else if (open_kind == OPEN_DATA && !bc_open && (!is_cw(
-                  word[l]
-              ) || is_cw_kind(
-                  word[l], CW_END
-              )))
-            open_aimed = 1;
+          else if (open_kind == OPEN_DATA && !bc_open) open_aimed = 1;
+          hit_in_data_frame = is_cw_kind(word[l], CW_SDF) || (open_kind == OPEN_DATA && !bc_open);
         end
         if (word_err[l]) begin
           open_kind = OPEN_NONE;

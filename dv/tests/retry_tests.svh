@@ -50,7 +50,7 @@ task automatic aim_flip(input int unsigned d, input sdl_tb_aim_e kind, input int
                aim_name(
                    kind, index
                ),
-               resend_only ? " of a resend" : "",
+               resend_only ? string'(" of a resend") : string'(""),
                AIM_WAIT_CYCLES
                ));
       return;
@@ -115,7 +115,7 @@ task automatic one_aimed_error(input int unsigned d, input sdl_tb_aim_e kind,
                   character,
                   bit_index,
                   length,
-                  all_lanes ? " on every lane" : ""
+                  all_lanes ? string'(" on every lane") : string'("")
                   ));
 endtask
 
@@ -458,8 +458,34 @@ task automatic measure_one_way();
 endtask
 
 // RETRY TARGET
+// Positions after the frame's own words are ALIGN and CC words inside a maximum frame, in
+// each character, on one lane and then on every lane (DR-1, DR-6).
+function automatic sdl_tb_aim_e column_kind(input int unsigned p);
+  return ((p - MAX_FRAME_WORDS - 2) / 4) % 2 == 0 ? AIM_ALIGN : AIM_CC;
+endfunction
+
+function automatic bit column_all_lanes(input int unsigned p);
+  return p - MAX_FRAME_WORDS - 2 >= 8;
+endfunction
+
+function automatic string position_name(input int unsigned p);
+  if (p == 0) return "start word";
+  if (p <= MAX_FRAME_WORDS) return $sformatf("payload word %0d", p);
+  if (p == MAX_FRAME_WORDS + 1) return "END";
+  return $sformatf(
+      "%s character %0d%s",
+      column_kind(
+          p
+      ).name(),
+      p % 4,
+      column_all_lanes(
+          p
+      ) ? string'(" on every lane") : string'("")
+  );
+endfunction
+
 // A single-bit error in every position of a maximum data frame from A to B, over the 100 m
-// cable. From the corrupted frame's END at B's input (its END on A's wire plus the one-way
+// cable, and in column words placed inside such a frame. From the corrupted frame's END at B's input (its END on A's wire plus the one-way
 // time) to the beat at B's VC port that completes its resent copy, against the round trip
 // plus one maximum frame time plus 64 cycles. Only frames whose last word ends a beat at the
 // VC port are measured, because a beat that the frame shares with the next frame of its VC
@@ -474,9 +500,11 @@ task automatic test_retry_target();
   real latency;
   real limit;
   real worst = 0.0;
+  real worst_column = 0.0;
   int unsigned worst_position = 0;
   bit placed;
   bit done;
+  int unsigned positions = MAX_FRAME_WORDS + 2 + (NL > 1 ? 16 : 8);
   wait_link_up(50_000, "reset");
   set_retry_bucket();
   measure_one_way();
@@ -493,31 +521,39 @@ task automatic test_retry_target();
   source_gap[1][0] = 80;
   quiet = settle_quiet();
   cycles(4_000);
-  for (int p = 0; p <= MAX_FRAME_WORDS + 1; p++) begin
+  for (int p = 0; p < positions; p++) begin
     done = 0;
     for (attempts = 0; attempts < 24 && !done; attempts++) begin
       frames_before = u_link_a.aimed_frames;
       if (p == 0) aim_flip(0, AIM_SDF, 0, p % 4, rng.below(10), 1, 0, 0, placed);
-      else if (p > MAX_FRAME_WORDS)
+      else if (p <= MAX_FRAME_WORDS)
+        aim_flip(0, AIM_DATA_WORD, p, p % 4, rng.below(10), 1, 0, 0, placed);
+      else if (p == MAX_FRAME_WORDS + 1)
         aim_flip(0, AIM_DATA_END, 0, p % 4, rng.below(10), 1, 0, 0, placed);
-      else aim_flip(0, AIM_DATA_WORD, p, p % 4, rng.below(10), 1, 0, 0, placed);
+      else aim_flip(0, column_kind(p), 0, p % 4, rng.below(10), 1, column_all_lanes(p), 0, placed);
       if (!placed) break;
       retry_expected[0]++;
+      if (!u_link_a.hit_in_data_frame) begin
+        cycles(quiet);
+        continue;
+      end
       waited = 0;
       while (u_link_a.aimed_frames == frames_before && waited < 2_000) begin
         @(posedge clk_a);
         waited++;
       end
       if (u_link_a.aimed_frames == frames_before) begin
-        tb_error($sformatf("position %0d: the aimed frame never ended on the wire", p));
+        tb_error($sformatf("%s: the aimed frame never ended on the wire", position_name(p)));
         cycles(quiet);
         continue;
       end
       if (u_link_a.aimed_words != MAX_FRAME_WORDS || !u_link_a.aimed_new ||
           u_link_a.aimed_packet_words % DP != 0) begin
         tb_note($sformatf(
-                "position %0d: frame of %0d words, %s, %0d words into its packet, not measured",
-                p,
+                "%s: frame of %0d words, %s, %0d words into its packet, not measured",
+                position_name(
+                    p
+                ),
                 u_link_a.aimed_words,
                 u_link_a.aimed_new ? "new" : "resent",
                 u_link_a.aimed_packet_words
@@ -532,22 +568,25 @@ task automatic test_retry_target();
         waited++;
       end
       if (u_score_ab.watch_armed) begin
-        tb_error($sformatf("position %0d: resent frame not delivered", p));
+        tb_error($sformatf("%s: resent frame not delivered", position_name(p)));
         u_score_ab.watch_armed = 0;
       end else begin
         latency = real'(u_score_ab.watch_time - u_link_a.aimed_end_time - one_way[0]) /
             CLOCK_PERIOD_PS;
-        tb_note($sformatf("position %0d: delivered %0.1f cycles after the END", p, latency));
+        tb_note($sformatf("%s: delivered %0.1f cycles after the END", position_name(p), latency));
         measured++;
         done = 1;
-        if (latency > worst) begin
+        if (p <= MAX_FRAME_WORDS + 1 && latency > worst) begin
           worst = latency;
           worst_position = p;
         end
+        if (p > MAX_FRAME_WORDS + 1 && latency > worst_column) worst_column = latency;
         if (latency > limit) begin
           tb_error($sformatf(
-                   "position %0d: corrupted frame delivered %0.1f cycles after its END, limit %0.1f",
-                   p,
+                   "%s: corrupted frame delivered %0.1f cycles after its END, limit %0.1f",
+                   position_name(
+                       p
+                   ),
                    latency,
                    limit
                    ));
@@ -555,14 +594,15 @@ task automatic test_retry_target();
       end
       cycles(quiet);
     end
-    if (!done) tb_error($sformatf("position %0d: no maximum frame measured", p));
+    if (!done) tb_error($sformatf("%s: no maximum frame measured", position_name(p)));
   end
   drain(200_000);
   retry_summary("retry target");
   $display(
-      "RESULT retry: worst %0.1f cycles at position %0d of %0d measured, limit %0.1f (round trip %0.1f + %0d + 64)",
-      worst, worst_position, measured, limit, real'(one_way[0] + one_way[1]) / CLOCK_PERIOD_PS,
-      MAX_FRAME_CYCLES);
+      "RESULT retry: worst %0.1f cycles at the %s, %0d of %0d positions measured, limit %0.1f (round trip %0.1f + %0d + 64)",
+      worst, position_name(worst_position), measured, positions, limit,
+      real'(one_way[0] + one_way[1]) / CLOCK_PERIOD_PS, MAX_FRAME_CYCLES);
+  $display("RESULT retry: worst %0.1f cycles for ALIGN and CC words in the frame", worst_column);
 endtask
 
 // BROADCAST LATENCY
