@@ -349,7 +349,7 @@ Tests
        reconnect, traffic resumes (DR-9)
    * - ``retry_target``
      - see below
-     - retry target (DR-7)
+     - retry target (DR-7), also for ALIGN and CC words (DR-1, DR-6)
    * - ``bc_latency``, ``bc_latency_window``
      - see below
      - broadcast target (DR-4)
@@ -360,7 +360,9 @@ Targets
 Both targets are measured on the wire and at the ports, in the large build.
 
 - Retry (``retry_target``): 100 m cable (156 cycles each way), one single-bit error in
-  each position of a maximum data frame from A to B (start word, 64 payload words, END).
+  each position of a maximum data frame from A to B (start word, 64 payload words, END),
+  and in each character of an ALIGN and of a CC word placed inside such a frame, on one
+  lane and on every lane.
   We take the corrupted frame's END as it leaves A's PHY interface, add the measured one-way
   time of the slowest lane, and time the beat at B's VC port that completes the resent
   copy. The limit is the sum of the two measured one-way times plus 33 plus 64 cycles.
@@ -385,9 +387,13 @@ Both targets are measured on the wire and at the ports, in the large build.
      - Measured
      - Limit
      - Make target
-   * - Retry, worst of all 66 positions
+   * - Retry, worst of the 66 frame positions
      - 447.2 cycles after the END, error in payload word 63
      - 423.5 (326.5 + 33 + 64)
+     - ``make test-large``
+   * - Retry, worst of the 16 ALIGN and CC positions
+     - 445.2 cycles
+     - 423.5
      - ``make test-large``
    * - Broadcast, normal traffic
      - 13 cycles
@@ -402,7 +408,7 @@ Both targets are measured on the wire and at the ports, in the large build.
      - 49
      - ``make test-large``
 
-The retry figure is over its limit at 44 of the 66 positions, and ``retry_target`` and
+The retry figure is over its limit at 56 of the 82 positions, and ``retry_target`` and
 ``bc_latency_window`` are listed in ``known_fail_large.list``. The retry latency grows
 with the position of the error by about one frame time, from 413 to 415 cycles for errors
 in the first words of the frame, because a later error sends the NACK later. Our
@@ -423,8 +429,9 @@ Limits of these tests
   error only at resent broadcasts numbered after the last one the far end had accepted.
 - With one lane the word stream has no gaps, so IDLE fill words, CC and ALIGN on all lanes
   are aimed at in the large build only.
-- A flip on an ALIGN or CC word is checked for its single episode and for delivery, but
-  its delivery time is not held to the retry target, which only ``retry_target`` measures.
+- ``retry_control_words`` checks the episode and delivery after a flip in an ALIGN or CC
+  word on the 40-cycle cable. The delivery time after such a flip is measured by
+  ``retry_target`` only, for words inside a maximum frame.
 
 Data link layer unit testbench
 ------------------------------
