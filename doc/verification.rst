@@ -374,3 +374,182 @@ Adding ``-GLARGE=1`` builds the large set. Without ``+TEST`` the binary runs eve
 ``dv/unit/dll/dll.list`` (or of ``+LIST=file``) in one process and ends with
 ``N passed, N failed``. An assertion in the design stops that process, so the per-case run
 is the one to use when the design fails.
+
+Scheduler model and tests
+-------------------------
+
+Each end has an arbiter model (``dv/tb/sdl_tb_arbiter_model.sv``) beside the top-level
+testbench. It sees only what is visible outside the codec: the end's own transmit words
+from the lane monitors, the beats accepted on its AXI4-Stream slave ports, ``slot_tick``,
+the credit that the far wire monitor has decoded from the far end's new FCTs, and the
+QoS and slot registers as the test writes them (``qos_write`` passes every APB write of a
+QoS test to the model as well). From these it keeps, per VC:
+
+- the words accepted on the port (DP words per beat, floor(n/4) + 1 words for a ``tlast``
+  beat of n bytes) and the payload words of every new data frame, whose difference is the
+  data available;
+- the far end's credit, which is the FCT credit less the payload words sent;
+- the slot and its mask, from the internal timer (``slot_cut`` in cycles P + 1, 2P + 1 and
+  so on, counted from the first cycle after reset) or from ``slot_tick`` (three cycles after
+  the cycle in which the tick is high);
+- the bandwidth credit counter, updated at the END of every new data frame by the rules of
+  :doc:`mac` and clamped to the BW_LIMIT values, with the over-use and under-use events
+  that follow from it.
+
+A new data frame is an SDF that carries the next D number. Resends are not arbitrated and
+are not checked.
+
+Decision window
+~~~~~~~~~~~~~~~
+
+The model decodes a word three cycles after its first half is on the PHY. The MAC grant
+follows the state of two cycles before the SDF is loaded, and a loaded word reaches the
+PHY after the figures of :doc:`rtx`, :doc:`mlane` and :doc:`lane`. The state that chose a
+frame decoded in cycle s therefore lies in this window:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Large build
+     - Small build
+   * - grant state to SDF loaded
+     - 2
+     - 2
+   * - loaded to the lanes (output register, strobe phase)
+     - 2 to 3
+     - 2 to 3
+   * - words loaded ahead (output stage, gearbox queue, a CC or ALIGN column)
+     - 0 to 8
+     - 0 to 12
+   * - lanes to PHY, PHY to model
+     - 5
+     - 5
+   * - window for the state cycle, with one cycle of margin each side
+     - s - 19 to s - 8
+     - s - 23 to s - 8
+
+The bandwidth counters lag their END by the MAC's two update stages, so a frame whose END
+is decoded at s - 8 or earlier is counted and one decoded after s - 2 is not. Frames in
+between are tried both ways. With back-to-back frames the previous frame is therefore
+never counted in the next decision, as the grant pipeline in :doc:`mac` implies.
+
+The data available and the credit are given as two bounds. The upper bound uses every
+accepted word and every FCT decoded on the far wire up to the state cycle less the cable
+delay. The lower bound also subtracts the words of frames of the VC that ended in the last
+24 cycles (the MAC holds a taken frame's length until it is reported), 64 words more after
+a frame that a slot boundary may have cut, and uses only FCTs decoded 40 cycles earlier.
+A slot is allowed surely when the mask allows the VC from one cycle before the state cycle
+to one after (three with the internal timer, whose phase after a period write is known only
+to that tolerance), and possibly when it allows it in any of those cycles.
+
+A frame passes when, for some cycle of the window and one of the counter choices, its VC was
+possibly eligible and no VC that was surely eligible came before it by priority, then
+larger bandwidth counter, then lower VC number. Otherwise the model reports the frame with
+the state of the middle of the window. The model also counts the frames that pass at the
+middle cycle alone. Checks pause for 40 cycles after every register write.
+
+Tests
+~~~~~
+
+All of them run in the large build (``make test-large``) with the arbiter check of both
+ends on. The credit check on the wire, the scoreboard and the monitors stay on as in every
+other test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``qos_share``
+     - every VC of end A at priority 0 and saturated, reservations 64, 48, 40, 32, 24, 20,
+       16 and 12, short cable, internal slot timer of 997 cycles with every slot open
+     - over 10,000 new data frames after 300 frames of warm-up, each VC's share of the
+       payload words is within 2 % of its reservation, relative
+   * - ``qos_share_100m``
+     - as ``qos_share`` over the 100 m cable, with ``slot_tick`` every 499 cycles
+     - as ``qos_share``. Each reservation is at most a quarter of the link, below the
+       single-VC limit of the specification
+   * - ``qos_single_100m``
+     - VC1 of end A alone and saturated over the 100 m cable
+     - payload rate over 20,000 cycles is recorded (no limit is judged), delivery and
+       credit as usual
+   * - ``qos_slot_tick``
+     - odd slots allow only VC3, even slots every other VC. Every VC of end A saturated,
+       end B saturating every VC towards A (so that A owes FCTs on all of its RX VCs), a
+       broadcast always waiting at A. A ``slot_tick`` into an odd slot is placed at a
+       swept delay after the SDF of another VC
+     - VC3's SDF on the PHY within one maximum frame time plus 16 cycles (49) of the
+       boundary, every offset of the boundary into the frame on the PHY reached (0 to 32
+       cycles, every word of a 66-word frame), the cut frames delivered intact
+   * - ``qos_slot_timer``
+     - as ``qos_slot_tick`` with the internal timer. The period changes after every case
+       (90 to 130 cycles), so the boundaries move through the frames
+     - as ``qos_slot_tick``, measured from the earliest boundary the model allows.
+       SLOT_STATUS read every eighth case and compared with the model's slot away from
+       boundaries
+   * - ``qos_priority``, ``qos_priority_tick``
+     - end A with levels 7, 6, 6, 4, 4, 2, 0 and 0, light traffic on the higher levels and
+       saturated lower ones, and one VC left out of every fourth slot. Internal timer
+       (613 cycles) and ``slot_tick`` (every 257 cycles)
+     - every frame against the model, so no VC wins while a higher level is surely
+       eligible and equal levels follow the bandwidth counters. The lowest level sends at
+       least one frame
+   * - ``qos_flags``
+     - VC2 at a higher level with reservation 16 and minimum -8000, VC5 idle with maximum
+       6000 and UNDER_TIME 400, VC6 idle with UNDER_TIME 0, VC7 idle with the reset limits.
+       Later VC2 sends lightly and VC5 sends for a while
+     - IRQ_STATUS against the model's events at three points, before and after a write
+       of ones clears the bits, ``irq`` against the enabled bits, a new under-use only
+       after the counter left its maximum, ``irq`` low with IRQ_ENABLE clear
+
+In the small build ``qos_slot_tick``, ``qos_slot_timer``, ``qos_priority`` and
+``qos_flags`` run from ``dv/tests/cases/small.list`` (``make test-top``). There the offsets
+are counted in words, because the lane carries one word every two cycles, and the slot
+start limit is the small build's maximum frame time plus 16 cycles (148).
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - worst share error of a VC over 10,000 frames, short cable
+     - 2 %
+     - RESULT_SHARE
+     - ``qos_share`` (``make test-large``)
+   * - worst share error of a VC over 10,000 frames, 100 m cable
+     - 2 %
+     - RESULT_SHARE_100M
+     - ``qos_share_100m`` (``make test-large``)
+   * - slot VC start after the boundary, ``slot_tick``
+     - 49 cycles
+     - RESULT_TICK
+     - ``qos_slot_tick`` (``make test-large``)
+   * - slot VC start after the boundary, internal timer
+     - 49 cycles
+     - RESULT_TIMER
+     - ``qos_slot_timer`` (``make test-large``)
+   * - one VC alone over the 100 m cable
+     - none (the specification gives about 11 Gb/s)
+     - RESULT_SINGLE
+     - ``qos_single_100m`` (``make test-large``)
+
+Limits of the check
+~~~~~~~~~~~~~~~~~~~
+
+- A frame may come from the state of any cycle of its window, so an arbiter that decides
+  up to about ten cycles late still passes the per-frame check. Lateness at a slot
+  boundary is caught by the slot start limit only.
+- Near a slot boundary the mask counts as uncertain for one cycle each side (three with
+  the internal timer), and a VC whose frame may have been cut counts as possibly eligible
+  only, because its refund timing is not visible outside.
+- The share is judged in payload words. With saturated VCs every frame carries 64 words,
+  so the frame counts give the same shares.
+- The model knows nothing of resets, retries or lane loss. It is switched on only in the
+  tests of this section, which have none.

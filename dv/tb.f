@@ -9,4 +9,5 @@ tb/sdl_tb_apb_master.sv
 tb/sdl_tb_lane_monitor.sv
 tb/sdl_tb_link_monitor.sv
 tb/sdl_tb_scoreboard.sv
+tb/sdl_tb_arbiter_model.sv
 tb/sdl_tb_top.sv

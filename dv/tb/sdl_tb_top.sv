@@ -577,6 +577,57 @@ module sdl_tb_top #(
     end
   end
 
+  // SCHEDULER MODELS
+  // Each end's arbiter model takes the far end's FCT credit from the far wire monitor.
+  bit arbiter_checks = 0;
+  longint unsigned far_credit_a[MAX_VCS];
+  longint unsigned far_credit_b[MAX_VCS];
+
+  assign far_credit_a = u_link_b.credit_words;
+  assign far_credit_b = u_link_a.credit_words;
+
+  sdl_tb_arbiter_model #(
+      .NL(NL),
+      .NV(NV),
+      .DP(DP),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .NAME("arbiter a")
+  ) u_arbiter_a (
+      .clk(clk_a),
+      .rst_n(rst_n_a),
+      .word_valid(word_valid_a),
+      .word(word_a),
+      .word_err(word_err_a),
+      .s_axis_req(s_axis_req_a),
+      .s_axis_rsp(s_axis_rsp_a),
+      .slot_tick(slot_tick_a),
+      .far_credit(far_credit_a),
+      .far_delay(cable_delay[1][0]),
+      .check_enable(arbiter_checks)
+  );
+
+  sdl_tb_arbiter_model #(
+      .NL(NL),
+      .NV(NV),
+      .DP(DP),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .NAME("arbiter b")
+  ) u_arbiter_b (
+      .clk(clk_b),
+      .rst_n(rst_n_b),
+      .word_valid(word_valid_b),
+      .word(word_b),
+      .word_err(word_err_b),
+      .s_axis_req(s_axis_req_b),
+      .s_axis_rsp(s_axis_rsp_b),
+      .slot_tick(slot_tick_b),
+      .far_credit(far_credit_b),
+      .far_delay(cable_delay[0][0]),
+      .check_enable(arbiter_checks)
+  );
+
   // TEST HELPERS
   task automatic cycles(input int unsigned count);
     repeat (count) @(posedge clk_a);
