@@ -447,7 +447,8 @@ A frame passes when, for some cycle of the window and one of the counter choices
 possibly eligible and no VC that was surely eligible came before it by priority, then
 larger bandwidth counter, then lower VC number. Otherwise the model reports the frame with
 the state of the middle of the window. The model also counts the frames that pass at the
-middle cycle alone. Checks pause for 40 cycles after every register write.
+middle cycle alone. Checks pause for 40 cycles after every register write except one to
+SLOT_PERIOD, which moves only later boundaries.
 
 Tests
 ~~~~~
@@ -482,10 +483,12 @@ other test.
        swept delay after the SDF of another VC
      - VC3's SDF on the PHY within one maximum frame time plus 16 cycles (49) of the
        boundary, every offset of the boundary into the frame on the PHY reached (0 to 32
-       cycles, every word of a 66-word frame), the cut frames delivered intact
+       cycles after its SDF, which spans the 66 words of a maximum frame), the cut frames
+       delivered intact
    * - ``qos_slot_timer``
-     - as ``qos_slot_tick`` with the internal timer. The period changes after every case
-       (90 to 130 cycles), so the boundaries move through the frames
+     - as ``qos_slot_tick`` with the internal timer. Odd slots last 90 cycles and each
+       even slot one cycle longer than the one before (90 to 146 cycles), so the
+       boundaries move through the frames
      - as ``qos_slot_tick``, measured from the earliest boundary the model allows.
        SLOT_STATUS read every eighth case and compared with the model's slot away from
        boundaries
@@ -506,8 +509,14 @@ other test.
 
 In the small build ``qos_slot_tick``, ``qos_slot_timer``, ``qos_priority`` and
 ``qos_flags`` run from ``dv/tests/cases/small.list`` (``make test-top``). There the offsets
-are counted in words, because the lane carries one word every two cycles, and the slot
-start limit is the small build's maximum frame time plus 16 cycles (148).
+are counted in word times of two cycles, because the lane carries one word every two
+cycles, and the slot start limit is the small build's maximum frame time plus 16 cycles
+(148). The sweep runs over one and a half frame times, because broadcasts nested in a
+data frame stretch it on the PHY.
+
+The offset of a boundary is taken from the SDF of the frame on the PHY in the boundary
+cycle, so the frame seen there may already be one that the boundary cuts short.
+``+QOS_TRACE`` prints every slot case with its frame and start latency.
 
 Results
 ~~~~~~~
@@ -521,23 +530,27 @@ Results
      - Test
    * - worst share error of a VC over 10,000 frames, short cable
      - 2 %
-     - RESULT_SHARE
+     - 0.16 %
      - ``qos_share`` (``make test-large``)
    * - worst share error of a VC over 10,000 frames, 100 m cable
      - 2 %
-     - RESULT_SHARE_100M
+     - 0.16 %
      - ``qos_share_100m`` (``make test-large``)
    * - slot VC start after the boundary, ``slot_tick``
      - 49 cycles
-     - RESULT_TICK
+     - 13 cycles over 151 boundaries
      - ``qos_slot_tick`` (``make test-large``)
    * - slot VC start after the boundary, internal timer
      - 49 cycles
-     - RESULT_TIMER
+     - 16 cycles over 85 boundaries
      - ``qos_slot_timer`` (``make test-large``)
+   * - slot VC start after the boundary, small build, ``slot_tick`` and internal timer
+     - 148 cycles
+     - 48 and 53 cycles over 99 and 453 boundaries
+     - ``qos_slot_tick`` and ``qos_slot_timer`` (``make test-top``)
    * - one VC alone over the 100 m cable
      - none (the specification gives about 11 Gb/s)
-     - RESULT_SINGLE
+     - 1.30 payload words a cycle (13.0 Gb/s)
      - ``qos_single_100m`` (``make test-large``)
 
 Limits of the check
@@ -549,6 +562,10 @@ Limits of the check
 - Near a slot boundary the mask counts as uncertain for one cycle each side (three with
   the internal timer), and a VC whose frame may have been cut counts as possibly eligible
   only, because its refund timing is not visible outside.
+- The slot tests reach the boundary with end B saturating every VC towards end A, but at
+  most 3 FCTs (4 in the small build) were seen between a boundary and the slot VC's SDF,
+  against up to 8 in the slot budget of the plan. The FCT generator offers one request at
+  a time, so a larger pile-up cannot be forced from the ports.
 - The share is judged in payload words. With saturated VCs every frame carries 64 words,
   so the frame counts give the same shares.
 - The model knows nothing of resets, retries or lane loss. It is switched on only in the

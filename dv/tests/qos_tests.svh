@@ -259,6 +259,21 @@ task automatic score_slot_case(input longint unsigned boundary);
     end
   end
   slot_cases++;
+  if ($test$plusargs("QOS_TRACE")) begin
+    if (found >= 0)
+      tb_note($sformatf(
+              "boundary %0d: vc%0d frame on the PHY from %0d to %0d, %0d words, slot vc starts %0d later",
+              boundary,
+              u_arbiter_a.frames[found].vc,
+              u_arbiter_a.frames[found].start - u_arbiter_a.PHY_TO_MODEL,
+              u_arbiter_a.frames[found].finish - u_arbiter_a.PHY_TO_MODEL,
+              u_arbiter_a.frames[found].words,
+              latency
+              ));
+    else
+      tb_note($sformatf("boundary %0d: between frames, slot vc starts %0d later", boundary, latency
+              ));
+  end
   if (latency > slot_latency_max) slot_latency_max = latency;
   if (fcts > slot_fct_max) slot_fct_max = fcts;
   if (latency > SLOT_START_LIMIT) begin
@@ -313,7 +328,9 @@ endtask
 
 // slot_tick, placed at a sweep of delays after a frame start seen on the line. Delays past
 // one frame time reach the first words of the next frame.
-localparam int unsigned SWEEP_STEPS = (FRAME_CYCLES + 24) / OFFSET_STEP;
+// Nested broadcasts make a small-build frame last up to a quarter longer on the PHY.
+localparam int unsigned SWEEP_CYCLES = BUILD_SMALL ? FRAME_CYCLES * 3 / 2 : FRAME_CYCLES + 24;
+localparam int unsigned SWEEP_STEPS = SWEEP_CYCLES / OFFSET_STEP;
 
 task automatic test_slot_tick();
   longint unsigned seen;
@@ -329,7 +346,7 @@ task automatic test_slot_tick();
     // into an odd slot at a swept delay after a frame of another VC starts
     seen = u_arbiter_a.last_start;
     while (u_arbiter_a.last_start == seen || u_arbiter_a.last_start_vc == SLOT_VC) cycles(1);
-    cycles((OFFSET_STEP * attempt) % (FRAME_CYCLES + 24));
+    cycles((OFFSET_STEP * attempt) % SWEEP_CYCLES);
     tick_a();
     cycles(4);
     boundary = u_arbiter_a.boundaries[$];
@@ -361,7 +378,9 @@ task automatic test_slot_timer();
   qos_write(0, REG_SLOT_PERIOD, 32'(period));
   arbiter_checks = 1;
   cycles(3_000);
-  for (int round = 0; round < 3 * SWEEP_STEPS; round++) begin
+  // Nested broadcasts and FCTs move the frames at random, so the timer sweep may need
+  // several passes to meet every offset.
+  for (int round = 0; round < 6 * SWEEP_STEPS; round++) begin
     if (round >= SWEEP_STEPS && offsets_covered()) break;
 
     // wait for the next boundary into an odd slot
@@ -387,7 +406,7 @@ task automatic test_slot_timer();
     // round, so the next boundary moves through the frames of the even slot.
     qos_write(0, REG_SLOT_PERIOD, 32'(period));
     while (u_arbiter_a.boundary_slot[$] % 2 == 1) cycles(1);
-    qos_write(0, REG_SLOT_PERIOD, 32'(period + (OFFSET_STEP * round) % (FRAME_CYCLES + 24)));
+    qos_write(0, REG_SLOT_PERIOD, 32'(period + (OFFSET_STEP * round) % SWEEP_CYCLES));
 
   end
   tb_note($sformatf("SLOT_STATUS checked %0d times", checked));
