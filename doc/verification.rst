@@ -563,8 +563,8 @@ Limits of the check
   the internal timer), and a VC whose frame may have been cut counts as possibly eligible
   only, because its refund timing is not visible outside.
 - The slot tests reach the boundary with end B saturating every VC towards end A, but at
-  most 3 FCTs (4 in the small build) were seen between a boundary and the slot VC's SDF,
-  against up to 8 in the slot budget of the plan. The FCT generator offers one request at
+  most 3 FCTs (5 in the small build) were seen between a boundary and the slot VC's SDF,
+  where the worst case is one waiting FCT per VC. The FCT generator offers one request at
   a time, so a larger pile-up cannot be forced from the ports.
 - The share is judged in payload words. With saturated VCs every frame carries 64 words,
   so the frame counts give the same shares.

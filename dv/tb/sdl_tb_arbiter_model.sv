@@ -1,4 +1,4 @@
-// Reference model of one codec's medium access controller, checking the VC of every new data frame.
+// Medium access controller model for one codec, checking the VC of each new data frame.
 module sdl_tb_arbiter_model #(
     parameter int unsigned NL = 1,
     parameter int unsigned NV = 2,
