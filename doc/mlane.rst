@@ -101,7 +101,8 @@ Transmit
 
 ``tx_strobe`` toggles every cycle. A column is chosen in each cycle in which
 ``tx_strobe`` is low and is on ``lane_tx_word`` in the next cycle, in which ``tx_strobe``
-is high and the lanes take it. It stays there for two cycles.
+is high and the lanes take it. It stays there for two cycles, unless it is recalled as
+described under the mask change below.
 
 Beats from ``sdl_rtx`` enter a gearbox queue of NL + 2 x DP words (8 in the large build, 3
 in the small build). A data column takes its words from the front of the queue and, behind
@@ -115,10 +116,11 @@ with one lane.
 The column is chosen in this order:
 
 #. an ALIGN column with ``abort_frame`` set and the new mask, when the transmit mask changes
-   at the end of this cycle;
+   at the end of this cycle, or an IDLE column if the new mask is empty;
 #. a CC column, when 499 columns have gone out since the last CC column;
+#. an IDLE column, while the transmit mask is empty;
 #. an ALIGN column with ``abort_frame`` set, when the mask changed in a cycle without a
-   column choice;
+   column choice and the column in flight was not recalled (see below);
 #. an ALIGN column with ``abort_frame`` clear, when 255 columns have gone out since the
    last ALIGN column of any kind;
 #. an ALIGN column with the ``abort_frame`` flag of the word, when the first word waiting
@@ -157,9 +159,23 @@ and ignores ``lane_tx_word``.
 When the transmit mask changes, the words in the queue and the beat taken in that cycle
 are dropped, the mask is switched, and the next column is the abort ALIGN with the new
 mask. ``mask_change`` is high in the first cycle with the new mask, and ``tx_ready`` is
-low in that cycle, so ``sdl_rtx`` can rewind before it offers the next beat. Words already
-on the lanes are not recalled. A change to an empty mask (link down) also sends the abort
-ALIGN, with mask 0.
+low in that cycle, so ``sdl_rtx`` can rewind before it offers the next beat. Words that
+the lanes have taken are not recalled.
+
+A lane that leaves Active sends its own words (LOS, STANDBY or nothing) from the next
+``tx_strobe``. If it leaves in the cycle between a column choice and the strobe that hands
+the column to the lanes, the other lanes would send their words of that column and the far
+end would see a frame with a hole in it. In that cycle, a change of the mask that drops a
+lane which has left Active therefore replaces the column on ``lane_tx_word`` by the abort
+ALIGN of the new mask (IDLE if the new mask is empty). Its words are dropped with the
+queue, and no abort ALIGN is left pending. A CC column in flight is kept, because it is no
+part of the stripe, and the abort ALIGN follows in the next column. The path from
+``lane_stat`` to ``lane_tx_word`` is therefore combinational in that cycle.
+
+A change to an empty mask (link down) sends no ALIGN, because the far end rejects an
+ALIGN with an empty mask. Lanes that are still Active carry IDLE and CC columns until the
+mask is not empty again, and the abort ALIGN of that change closes any frame that the
+outage cut short.
 
 Transmit mask and link state
 ----------------------------
@@ -205,7 +221,8 @@ opportunity.
    * - Class
      - Words
    * - good ALIGN
-     - ALIGN control word without a code error and with a good CRC-8
+     - ALIGN control word without a code error, with a good CRC-8 and a mask that is not
+       empty
    * - ALIGN
      - ALIGN control word, good or not
    * - hold
@@ -234,6 +251,11 @@ every lane it names is Active and holds a good ALIGN with the same mask and the 
 ``abort_frame``. Alignment and the receive mask are taken only from a complete column. In
 every other case the layer keeps the mask and alignment it has.
 
+An ALIGN word with an empty mask is invalid, because the transmitter never sends one. One
+that passes its CRC-8 is a damaged word and is classed like an ALIGN with a bad CRC-8. It
+is never adopted, and on a reading lane it leads to a bad column, a slip or a release, each
+with a stripe error. One damaged ALIGN word therefore cannot clear the receive mask.
+
 Each cycle takes exactly one of these actions, the first that applies:
 
 .. list-table::
@@ -258,23 +280,42 @@ Each cycle takes exactly one of these actions, the first that applies:
      - pops all reading lanes together (alignment is kept) and sends one error word
    * - slip
      - some reading lanes hold a good ALIGN and the others do not hold, for less than 20
-       cycles, and every reading lane without a hold word has a head
+       cycles, every reading lane without a hold word has a head, and the release below
+       does not apply at once
      - pops the reading lanes without a hold word and sends one error word. This moves the
        late lanes up to the early ones.
    * - release
-     - as slip, but for 20 cycles
+     - as slip, but for 20 cycles, or at once when every reading lane without a hold word
+       is early or every reading lane with a hold word is late
      - pops the reading lanes with a hold word and sends one error word
    * - data
      - none of the above and every reading lane has a head
      - pops all reading lanes and destripes the column
 
-A new wait or slip starts its 20 cycles again. In a data column the lanes of the receive
-mask are taken in ascending lane order. Fill words are removed. An error word or an ALIGN
-word in a data column is sent as an error word with the lane's word. Other words are sent
-unchanged. A data column in which a lane of the receive mask is not Active or is stalled
-is replaced by one error word with zero data, so the lanes that do deliver can work off
-their backlog at one column a cycle. A column is popped only when the output queue has room for
-NL + 1 words.
+A new wait or slip starts its 20 cycles again.
+
+A lane is early when the data column popped just before took a possible ALIGN from it (a
+hold word whose character 1 is the ALIGN type character, or a K28.7 word with a code
+error) while another reading lane held an ordinary word. Such a lane has run one word
+ahead and its ALIGN was damaged. Slipping it would move it further ahead, so the release
+pops the ALIGN words of the other lanes instead, which brings them level with it.
+
+A lane is late when the bad column popped just before took an error word from it that
+was not an ALIGN. Such a lane has run one word behind and its word ahead of the ALIGN was
+damaged, so its ALIGN arrives alone after the bad column. Releasing that ALIGN brings the
+lane level with the others, where a slip would move the others further ahead.
+
+Both marks last until the next column action. The receive side testbench
+(``dv/unit/lane/tb_sdl_mlane_rx.sv``) runs an early and a late lane, alone and with each
+of these damaged words, and checks that every data column after the ALIGN column arrives
+whole and in order.
+
+In a data column the lanes of the receive mask are taken in ascending lane order. Fill
+words are removed. An error word or an ALIGN word in a data column is sent as an error
+word with the lane's word. Other words are sent unchanged. A data column in which a lane
+of the receive mask is not Active or is stalled is replaced by one error word with zero
+data, so the lanes that do deliver can work off their backlog at one column a cycle. A
+column is popped only when the output queue has room for NL + 1 words.
 
 A reading lane is stalled when it has no head word while another reading lane holds 14 or
 more words, outside a wait, slip or release. It then gives error words until the next
@@ -348,6 +389,15 @@ A CC or ALIGN column in front adds two cycles on the transmit side. Skew adds it
 length on the receive side, because columns wait for the last lane. Throughput is one
 column every two cycles, less one column in 256 for ALIGN and one in 500 for CC.
 
+With four lanes in the mask the transmit side takes a full beat of 2 words in every
+cycle. The gearbox queue then alternates between 0 and 2 words, and ``tx_ready`` drops
+only for a CC or ALIGN column (two cycles each) and in the cycle after a mask change. A
+CW_ALIGN word from ``sdl_rtx`` also ends the column before it, so up to three lanes of
+that column carry IDLE. With three, two or one lanes the transmit side takes 3, 2 or 1
+words every two cycles. The receive side pops a column as soon as every reading lane has
+a head, and its output queue drains DP words a cycle, so the only gaps in ``rx_valid`` are
+the removed fill, CC and ALIGN words.
+
 Assertions
 ----------
 
@@ -358,18 +408,23 @@ that ``tx_ready`` is low with ``mask_change``, that the transmit mask names only
 were Active and no blocked lane, that ``link_up`` follows the mask, that ``dll_reset`` and
 ``link_restart`` come only at a link-up and never together, that at most one column action
 happens per cycle, that only FIFOs with a head word are popped, and that FIFO pointers and
-hold timers stay in range.
+hold timers stay in range. They also check that every lane of the mask a data column was
+built for is Active when the lanes take the column, that no ALIGN column carries an empty
+mask, that an empty receive mask is never adopted, and that the DLL-fresh flag clears only
+with ``frame_accepted``.
 
 Limits
 ------
 
-- Two faults close together can cost an ALIGN column, for example a lane that slipped and
-  a damaged word at its ALIGN. The lanes are then read at the old alignment until the next
-  complete column, which comes within 256 columns or with the next resend.
+- Two faults close together can still cost an ALIGN column. A late lane whose word two
+  ahead of its ALIGN is a damaged control word looks like an early lane with a damaged
+  ALIGN, so the column is released and the lane falls one more word behind. A slip of
+  more than one word combined with a damaged ALIGN is not resolved either. The lanes are
+  then read misaligned until the next complete column, which comes within 256 columns or
+  with the resend that the errors cause. The testbench checks the first case against the
+  ALIGN column after the next.
 - A column is never complete while the reference mask names a lane that is not Active
   here. The far end then learns of the loss from our own ALIGN columns and drops the lane.
 - A data word whose character 1 happens to equal the ALIGN type character is a hold word.
   That only matters in a column that also holds a good ALIGN, which is a misaligned column
   anyway.
-- A good ALIGN column with an empty mask is complete. It sets an empty receive mask and
-  drops every lane that the far end had named.
