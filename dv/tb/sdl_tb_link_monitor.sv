@@ -112,6 +112,7 @@ module sdl_tb_link_monitor #(
   logic [VC_W-1:0] aimed_vc = '0;
   bit aimed_new = 0;
   time aimed_end_time = 0;  // edge that took the second half of its END
+  logic [15:0] aimed_end_param = '0;  // CRC field of that END
   longint unsigned aimed_bytes = 0;  // first transmission bytes of its VC up to its end
   longint unsigned aimed_ends = 0;
   int unsigned aimed_packet_words = 0;  // words of its VC's open packet after its END
@@ -333,6 +334,7 @@ module sdl_tb_link_monitor #(
           aimed_vc = vc;
           aimed_new = kind == 0;
           aimed_end_time = edge_before;
+          aimed_end_param = crc_seen;
           aimed_bytes = sent_bytes[vc];
           aimed_ends = sent_ends[vc];
           aimed_packet_words = packet_words[vc];

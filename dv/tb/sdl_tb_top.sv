@@ -666,6 +666,31 @@ module sdl_tb_top #(
       bc_accept_times[1].push_back($time);
   end
 
+  // LINK ONE-WAY PROBES
+  sdl_tb_link_probe #(
+      .DP(DP)
+  ) u_link_probe_ab (
+      .tx_clk  (clk_a),
+      .tx_words(u_codec_a.link_tx_words),
+      .tx_valid(u_codec_a.link_tx_valid),
+      .tx_ready(u_codec_a.link_tx_ready),
+      .rx_clk  (clk_b),
+      .rx_words(u_codec_b.link_rx_words),
+      .rx_valid(u_codec_b.link_rx_valid)
+  );
+
+  sdl_tb_link_probe #(
+      .DP(DP)
+  ) u_link_probe_ba (
+      .tx_clk  (clk_b),
+      .tx_words(u_codec_b.link_tx_words),
+      .tx_valid(u_codec_b.link_tx_valid),
+      .tx_ready(u_codec_b.link_tx_ready),
+      .rx_clk  (clk_a),
+      .rx_words(u_codec_a.link_rx_words),
+      .rx_valid(u_codec_a.link_rx_valid)
+  );
+
   // CREDIT INVARIANT
   // First transmissions of a VC, in payload words, never exceed the credit granted by the
   // far end's first FCT transmissions. The check pauses from a core reset until both word

@@ -3,7 +3,6 @@
 // REGISTERS
 localparam logic [11:0] REG_LANE_CODE_ERR = 12'h108;
 localparam logic [11:0] REG_LANE_DISP_ERR = 12'h10C;
-localparam logic [11:0] REG_LANE_BUCKET_OVF = 12'h110;
 localparam logic [11:0] REG_STRIPE_ERR = 12'h210;
 localparam logic [11:0] REG_ALIGN_ERR = 12'h214;
 localparam logic [11:0] REG_RETRY_RX = 12'h224;
@@ -48,11 +47,6 @@ endfunction
 
 function automatic string direction_name(input int unsigned direction);
   return direction == 0 ? "a_to_b" : "b_to_a";
-endfunction
-
-// Episodes of one direction are the polarity flips on the sending end's stream.
-function automatic int unsigned episodes(input int unsigned direction);
-  return direction == 0 ? u_link_a.polarity_flips : u_link_b.polarity_flips;
 endfunction
 
 function automatic int unsigned delivered(input int unsigned direction);

@@ -1,7 +1,6 @@
 // Scheduler tests: shares, priority, slots and slot cuts, included in sdl_tb_top.
 
 // QOS REGISTERS
-localparam logic [11:0] REG_IRQ_STATUS = 12'h004;
 localparam logic [11:0] REG_IRQ_ENABLE = 12'h008;
 localparam logic [11:0] REG_SLOT_CTRL = 12'h018;
 localparam logic [11:0] REG_SLOT_PERIOD = 12'h01C;
@@ -40,7 +39,7 @@ endtask
 
 // Long packets with no gaps keep a TX buffer full, and a sink that is always ready keeps
 // the far end's credit coming back.
-task automatic saturate(input int unsigned which, input int unsigned vc, input int unsigned gap);
+task automatic saturate_vc(input int unsigned which, input int unsigned vc, input int unsigned gap);
   source_enable[which][vc] = 1;
   source_min_bytes[which][vc] = 256;
   source_max_bytes[which][vc] = 1024;
@@ -110,7 +109,7 @@ task automatic test_share(input bit external_slots);
     qos_write(0, REG_SLOT_PERIOD, 32'd997);
     u_arbiter_a.slot_tolerance = 3;
   end
-  for (int v = 0; v < NV; v++) saturate(0, v, 0);
+  for (int v = 0; v < NV; v++) saturate_vc(0, v, 0);
   arbiter_checks = 1;
   wait_frames(300, 100_000);
 
@@ -157,7 +156,7 @@ task automatic test_single_100m();
   longint unsigned first_cycle;
   real words_per_cycle;
   wait_link_up(50_000, "reset");
-  saturate(0, 1, 0);
+  saturate_vc(0, 1, 0);
   arbiter_checks = 1;
   cycles(3_000);
   first_words = u_arbiter_a.sent[1];
@@ -202,8 +201,8 @@ task automatic setup_slot_table();
               32'(s % 2 == 1 ? all & (1 << SLOT_VC) : all & ~(1 << SLOT_VC)));
   end
   for (int v = 0; v < NV; v++) begin
-    saturate(0, v, 0);
-    saturate(1, v, 0);
+    saturate_vc(0, v, 0);
+    saturate_vc(1, v, 0);
     set_qos(0, v, 0, 256 / NV);
     set_qos(1, v, 0, 256 / NV);
   end
@@ -436,7 +435,7 @@ task automatic test_priority(input bit external_slots);
   wait_link_up(50_000, "reset");
   for (int v = 0; v < NV; v++) begin
     set_qos(0, v, level[v], 256 / NV);
-    saturate(0, v, gap[v]);
+    saturate_vc(0, v, gap[v]);
   end
   for (int s = 0; s < SLOTS; s++)
     qos_write(0, REG_SLOT_MASK + 12'(4 * s), 32'(s % 4 == 3 ? all & ~(1 << (s / 4) % NV) : all));
@@ -521,10 +520,10 @@ task automatic test_flags();
   qos_write(0, REG_IRQ_ENABLE, enable);
   tick_every(1_000);
   qos_write(0, REG_SLOT_CTRL, 32'd1);
-  saturate(0, HOG_VC, 0);
+  saturate_vc(0, HOG_VC, 0);
   for (int v = 0; v < NV; v++) begin
     if (v == HOG_VC || v == IDLE_VC || v >= 5) continue;
-    saturate(0, v, 60);
+    saturate_vc(0, v, 60);
   end
   arbiter_checks = 1;
 
@@ -541,8 +540,8 @@ task automatic test_flags();
   check_flags(cleared, enable, status);
 
   // the idle VC sends, leaves its maximum and returns to it while the hog goes on lightly
-  saturate(0, HOG_VC, 80);
-  saturate(0, IDLE_VC, 0);
+  saturate_vc(0, HOG_VC, 80);
+  saturate_vc(0, IDLE_VC, 0);
   cycles(3_000);
   source_enable[0][IDLE_VC] = 0;
   cycles(4_000);

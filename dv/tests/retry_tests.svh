@@ -457,6 +457,27 @@ task automatic measure_one_way();
           ));
 endtask
 
+// LINK ONE-WAY TIMES
+// The retry target's round trip is the sum of the two one-way times from an sdl_rtx output
+// to the far sdl_rrx input, taken from END words matched by their CRC field. The shortest
+// time seen is used, which gives the smaller round trip.
+time link_one_way[ENDS];
+
+task automatic measure_link_one_way();
+  cycles(2 * (cable_delay[0][NL-1] + cable_delay[1][NL-1]) + 200);
+  link_one_way[0] = u_link_probe_ab.one_way_min;
+  link_one_way[1] = u_link_probe_ba.one_way_min;
+  if (u_link_probe_ab.matched == 0 || u_link_probe_ba.matched == 0) begin
+    tb_error("link one-way time not measured");
+    return;
+  end
+  tb_note($sformatf(
+          "link one-way time a_to_b %0.1f cycles, b_to_a %0.1f cycles",
+          real'(link_one_way[0]) / CLOCK_PERIOD_PS,
+          real'(link_one_way[1]) / CLOCK_PERIOD_PS
+          ));
+endtask
+
 // RETRY TARGET
 // Positions after the frame's own words are ALIGN and CC words inside a maximum frame, in
 // each character, on one lane and then on every lane (DR-1, DR-6).
@@ -485,9 +506,10 @@ function automatic string position_name(input int unsigned p);
 endfunction
 
 // A single-bit error in every position of a maximum data frame from A to B, over the 100 m
-// cable, and in column words placed inside such a frame. From the corrupted frame's END at B's input (its END on A's wire plus the one-way
-// time) to the beat at B's VC port that completes its resent copy, against the round trip
-// plus one maximum frame time plus 64 cycles. Only frames whose last word ends a beat at the
+// cable, and in column words placed inside such a frame. From the corrupted frame's END at
+// B's sdl_rrx input (its END at A's sdl_rtx output plus the link one-way time) to the beat
+// at B's VC port that completes its resent copy, against the round trip plus one maximum
+// frame time plus 64 cycles. Only frames whose last word ends a beat at the
 // VC port are measured, because a beat that the frame shares with the next frame of its VC
 // leaves the port only when that frame arrives.
 task automatic test_retry_target();
@@ -505,10 +527,13 @@ task automatic test_retry_target();
   bit placed;
   bit done;
   int unsigned positions = MAX_FRAME_WORDS + 2 + (NL > 1 ? 16 : 8);
+  time end_sent;
   wait_link_up(50_000, "reset");
   set_retry_bucket();
   measure_one_way();
-  limit = real'(one_way[0] + one_way[1]) / CLOCK_PERIOD_PS + real'(MAX_FRAME_CYCLES) + 64.0;
+  measure_link_one_way();
+  limit = real'(link_one_way[0] + link_one_way[1]) / CLOCK_PERIOD_PS + real'(MAX_FRAME_CYCLES) +
+      64.0;
 
   // Packets of 1023 bytes take 256 words with their EOP, so maximum frames keep ending on
   // beat boundaries.
@@ -571,8 +596,9 @@ task automatic test_retry_target();
         tb_error($sformatf("%s: resent frame not delivered", position_name(p)));
         u_score_ab.watch_armed = 0;
       end else begin
-        latency = real'(u_score_ab.watch_time - u_link_a.aimed_end_time - one_way[0]) /
-            CLOCK_PERIOD_PS;
+        end_sent = u_link_probe_ab.sent_time(u_link_a.aimed_end_param);
+        if (end_sent == 0) tb_error($sformatf("%s: END not found at the sdl_rtx output", position_name(p)));
+        latency = real'(u_score_ab.watch_time - end_sent - link_one_way[0]) / CLOCK_PERIOD_PS;
         tb_note($sformatf("%s: delivered %0.1f cycles after the END", position_name(p), latency));
         measured++;
         done = 1;
@@ -601,7 +627,7 @@ task automatic test_retry_target();
   $display(
       "RESULT retry: worst %0.1f cycles at the %s, %0d of %0d positions measured, limit %0.1f (round trip %0.1f + %0d + 64)",
       worst, position_name(worst_position), measured, positions, limit,
-      real'(one_way[0] + one_way[1]) / CLOCK_PERIOD_PS, MAX_FRAME_CYCLES);
+      real'(link_one_way[0] + link_one_way[1]) / CLOCK_PERIOD_PS, MAX_FRAME_CYCLES);
   $display("RESULT retry: worst %0.1f cycles for ALIGN and CC words in the frame", worst_column);
 endtask
 
