@@ -43,14 +43,25 @@ module sdl_codec
   localparam int unsigned RETRY_FREE_W = LEN_W + 5;
 
   // RESETS
+  // The ready registers of the packet and broadcast ports are released by the synchronizer
+  // and the rest of the core one edge later, so those ports accept in the first core cycle.
+  logic port_rst_n;
   logic core_rst_n;
   logic [NL-1:0] lane_rx_rst_n;
 
   sdl_reset_sync u_core_reset (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rst_n_sync(core_rst_n)
+      .rst_n_sync(port_rst_n)
   );
+
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      core_rst_n <= 1'b0;
+    end else begin
+      core_rst_n <= 1'b1;
+    end
+  end
 
   // A lane's receive domain is also held while the core is in reset, so both sides of
   // its elastic buffer start together.
@@ -298,6 +309,7 @@ module sdl_codec
   ) u_vcb (
       .clk               (clk),
       .rst_n             (core_rst_n),
+      .port_rst_n        (port_rst_n),
       .s_axis_req        (s_axis_req),
       .s_axis_rsp        (s_axis_rsp),
       .m_axis_req        (m_axis_req),
@@ -364,10 +376,20 @@ module sdl_codec
     else $fatal(1, "sdl_codec: tdata width must be 32 x dp_words");
   end
 
-  // The broadcast port must not accept while the core is in reset.
+  // No port accepts while the core is in reset.
   a_bc_idle_in_reset :
   assert property (@(posedge clk) !core_rst_n |-> !s_bc_rsp.ready)
   else $error("sdl_codec: broadcast port ready during reset");
+
+  for (genvar v = 0; v < NV; v++) begin : g_reset_check
+    a_axis_idle_in_reset :
+    assert property (@(posedge clk) !core_rst_n |-> !s_axis_rsp[v].tready)
+    else $error("sdl_codec: VC %0d ready during reset", v);
+  end
+
+  a_apb_idle_in_reset :
+  assert property (@(posedge clk) !core_rst_n |-> !apb_rsp.pready)
+  else $error("sdl_codec: APB ready during reset");
 `endif
 
 endmodule

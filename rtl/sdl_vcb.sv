@@ -10,6 +10,7 @@ module sdl_vcb
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n, // ready registers, released one cycle before rst_n
 
     // packet ports
     input  axis_req_t [NV-1:0] s_axis_req,
@@ -71,6 +72,7 @@ module sdl_vcb
     ) u_tx (
         .clk(clk),
         .rst_n(rst_n),
+        .port_rst_n(port_rst_n),
         .s_axis_req(s_axis_req[v]),
         .s_axis_rsp(s_axis_rsp[v]),
         .head_words(head_words[v]),
@@ -142,6 +144,7 @@ module sdl_vcb
   ) u_bc (
       .clk(clk),
       .rst_n(rst_n),
+      .port_rst_n(port_rst_n),
       .s_bc_req(s_bc_req),
       .s_bc_rsp(s_bc_rsp),
       .bc_req(bc_req),

@@ -6,6 +6,7 @@ module sdl_vcb_bc
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n, // released one cycle before rst_n
 
     // transmit
     input  sdl_bc_req_t s_bc_req,
@@ -42,8 +43,7 @@ module sdl_vcb_bc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q  <= '0;
-      ready_q <= 1'b0;
+      hold_q <= '0;
     end else begin
       if (tx_accept) begin
         hold_q <= s_bc_req;
@@ -51,6 +51,14 @@ module sdl_vcb_bc
       end else if (bc_take) begin
         hold_q.valid <= 1'b0;
       end
+    end
+  end
+
+  // Released one cycle before the rest, so ready is high from the first cycle out of reset.
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
       ready_q <= !tx_accept && (bc_take || !hold_q.valid);
     end
   end
@@ -166,6 +174,10 @@ module sdl_vcb_bc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !ready_q)
+  else $error("sdl_vcb_bc: ready high while the port is in reset");
+
   a_fifo_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) ((valid_q + 1'b1) & valid_q) == '0)
   else $error("sdl_vcb_bc: receive FIFO has a hole");

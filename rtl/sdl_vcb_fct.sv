@@ -20,8 +20,7 @@ module sdl_vcb_fct
     input  logic     fct_take
 );
 
-  // One word of every RX buffer is kept back for the errored end of a packet cut short.
-  localparam int unsigned CREDIT_LIMIT = CFG.rx_vc_words - 1;
+  localparam int unsigned CREDIT_LIMIT = CFG.rx_vc_words;
   localparam int unsigned UNIT_SHIFT = $clog2(FCT_UNIT_WORDS);
   localparam int unsigned ROOM_W = PTR_W + 2;
   localparam int unsigned IN_W = $clog2(DP + 1);
@@ -169,6 +168,7 @@ module sdl_vcb_fct
   assert property (@(posedge clk) disable iff (!rst_n) req_q.valid |-> 32'(req_q.vc) < NV)
   else $error("sdl_vcb_fct: request for a VC that is not built");
 
+  // The one word above the limit is an errored end held in sdl_vcb_rx.
   for (genvar v = 0; v < NV; v++) begin : g_credit_bound
     a_credit_bound :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -74,33 +74,53 @@ module sdl_vcb_rx
   );
 
   // INPUT AND OVERFLOW
-  // A packet in progress always has one free word left for an errored end. Words beyond
-  // that break the credit rule: the packet is ended with EEP and dropped up to its own end.
+  // Credit covers the whole buffer, so a packet cut short may find no free word for its
+  // errored end. The EEP word then waits in eep_pending_q, counts as used, and goes in
+  // ahead of any later word as soon as the sink frees a word.
   logic packet_open_q;
   logic packet_open_d;
   logic dropping_q;
   logic dropping_d;
+  logic eep_pending_q;
+  logic eep_pending_d;
   logic overflow_d;
   logic overflow_q;
+  logic [PTR_W-1:0] stored_words;
   logic [PTR_W-1:0] free_words;
   logic [PTR_W-1:0] free_left;
 
-  assign used_words = write_ptr - fetch_ptr;
-  assign free_words = PTR_W'(DEPTH_WORDS) - used_words;
+  assign stored_words = write_ptr - fetch_ptr;
+  assign free_words   = PTR_W'(DEPTH_WORDS) - stored_words;
+  assign used_words   = stored_words + PTR_W'(eep_pending_q);
+
+  function automatic logic append_room(input logic [PTR_W-1:0] free,
+                                       input logic [APPEND_W-1:0] count);
+    return free != '0 && 32'(count) <= DP;
+  endfunction
 
   always_comb begin
     append_words = '0;
     append_count = '0;
     packet_open_d = packet_open_q;
     dropping_d = dropping_q;
+    eep_pending_d = eep_pending_q;
     overflow_d = 1'b0;
     free_left = free_words;
 
+    // held errored end
+    if (eep_pending_q && free_left != '0) begin
+      append_words[0] = EEP_WORD;
+      append_count = APPEND_W'(1);
+      free_left = free_left - PTR_W'(1);
+      eep_pending_d = 1'b0;
+    end
+
+    // new words
     for (int i = 0; i < DP; i++) begin
       if (in_valid[i]) begin
         if (dropping_d) begin
           dropping_d = ~|in_words[i].k;
-        end else if (free_left >= PTR_W'(2) || (free_left != '0 && |in_words[i].k)) begin
+        end else if (!eep_pending_d && free_left != '0) begin
           append_words[append_count] = in_words[i];
           append_count = append_count + APPEND_W'(1);
           free_left = free_left - PTR_W'(1);
@@ -108,9 +128,7 @@ module sdl_vcb_rx
         end else begin
           overflow_d = 1'b1;
           if (packet_open_d) begin
-            append_words[append_count] = EEP_WORD;
-            append_count = append_count + APPEND_W'(1);
-            free_left = free_left - PTR_W'(1);
+            eep_pending_d = 1'b1;
             packet_open_d = 1'b0;
           end
           dropping_d = ~|in_words[i].k;
@@ -122,8 +140,12 @@ module sdl_vcb_rx
     if (dll_reset) begin
       dropping_d = 1'b0;
       if (packet_open_d) begin
-        append_words[append_count] = EEP_WORD;
-        append_count = append_count + APPEND_W'(1);
+        if (append_room(free_left, append_count)) begin
+          append_words[append_count] = EEP_WORD;
+          append_count = append_count + APPEND_W'(1);
+        end else begin
+          eep_pending_d = 1'b1;
+        end
         packet_open_d = 1'b0;
       end
     end
@@ -133,10 +155,12 @@ module sdl_vcb_rx
     if (!rst_n) begin
       packet_open_q <= 1'b0;
       dropping_q <= 1'b0;
+      eep_pending_q <= 1'b0;
       overflow_q <= 1'b0;
     end else begin
       packet_open_q <= packet_open_d;
       dropping_q <= dropping_d;
+      eep_pending_q <= eep_pending_d;
       overflow_q <= overflow_d;
     end
   end
@@ -216,12 +240,12 @@ module sdl_vcb_rx
   else $error("sdl_vcb_rx: beat changed while waiting");
 
   a_used_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) used_words <= PTR_W'(DEPTH_WORDS))
+  assert property (@(posedge clk) disable iff (!rst_n) stored_words <= PTR_W'(DEPTH_WORDS))
   else $error("sdl_vcb_rx: buffer overrun");
 
-  a_open_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) packet_open_q |-> free_words != '0)
-  else $error("sdl_vcb_rx: open packet without room for its end");
+  a_pending_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) eep_pending_q |-> !packet_open_q)
+  else $error("sdl_vcb_rx: errored end held while a packet is open");
 
   a_stage_room :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(stage_count_next) <= STAGE_WORDS)

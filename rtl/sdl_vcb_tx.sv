@@ -9,6 +9,7 @@ module sdl_vcb_tx
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n, // released one cycle before rst_n
 
     // packet source
     input  axis_req_t s_axis_req,
@@ -36,8 +37,7 @@ module sdl_vcb_tx
   localparam int unsigned PREFETCH_CNT_W = $clog2(PREFETCH_WORDS + 1);
   localparam int unsigned APPEND_W = $clog2(DP + 2);
   localparam int unsigned POP_W = $clog2(DP + 1);
-  // One word below the commit pointer is kept, so that a peer reset can still read it.
-  localparam int unsigned FILL_LIMIT = DEPTH_WORDS - 1 - MAX_APPEND;
+  localparam int unsigned FILL_LIMIT = DEPTH_WORDS - MAX_APPEND;
 
   if ($bits(
           s_axis_req.tdata
@@ -47,9 +47,8 @@ module sdl_vcb_tx
     $error("sdl_vcb_tx: tdata must carry exactly the datapath words");
   end
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     TX_NORMAL,
-    TX_CHECK,   // last committed word is being read back after a peer reset
     TX_DISCARD  // rest of a partly sent packet is dropped
   } tx_mode_e;
 
@@ -140,8 +139,10 @@ module sdl_vcb_tx
   logic [PTR_W-1:0] commit_d;
   logic [PTR_W-1:0] write_d;
   logic [PTR_W-1:0] unsent_d;  // pointer difference, taken modulo the pointer width
-  logic history_q;
-  logic history_d;
+  logic end_taken_q;  // last word taken ends a packet
+  logic end_taken_d;
+  logic end_committed_q;  // last word committed ends a packet
+  logic end_committed_d;
   logic discard_done;
   logic [CREDIT_W-1:0] words_ready_q;
   logic tready_d;
@@ -149,51 +150,53 @@ module sdl_vcb_tx
   always_comb begin
     pop = '0;
     discard_done = 1'b0;
-    unique case (mode_q)
-      TX_CHECK: pop = POP_W'(head_count != '0);
-      TX_DISCARD: begin
-        for (int j = 0; j < DP; j++) begin
-          if (!discard_done && PREFETCH_CNT_W'(j) < head_count) begin
-            pop = pop + POP_W'(1);
-            discard_done = |head_words[j].k;
-          end
+    if (mode_q == TX_DISCARD) begin
+      for (int j = 0; j < DP; j++) begin
+        if (!discard_done && PREFETCH_CNT_W'(j) < head_count) begin
+          pop = pop + POP_W'(1);
+          discard_done = |head_words[j].k;
         end
       end
-      default:  pop = POP_W'(take);
-    endcase
+    end else begin
+      pop = POP_W'(take);
+    end
   end
 
   always_comb begin
     mode_d = mode_q;
-    if (mode_q == TX_CHECK && head_count != '0) begin
-      mode_d = (|head_words[0].k) ? TX_NORMAL : TX_DISCARD;
-    end
     if (mode_q == TX_DISCARD && discard_done) begin
       mode_d = TX_NORMAL;
     end
 
-    // Discarded words are freed at once, as if sent and committed.
+    // A commit always covers every word taken so far, so the end flag of the last word
+    // taken is the one of the last word committed. Discarded words are freed at once.
     commit_d = commit_q;
+    end_committed_d = end_committed_q;
     if (commit_valid) begin
       commit_d = commit_d + PTR_W'(commit_words);
+      end_committed_d = end_taken_q;
     end
     if (mode_q == TX_DISCARD) begin
       commit_d = commit_d + PTR_W'(pop);
+      end_committed_d = end_committed_d || discard_done;
     end
-    history_d = history_q || commit_d != commit_q;
+
+    end_taken_d = end_taken_q;
+    if (pop != '0) begin
+      end_taken_d = |head_words[pop-POP_W'(1)].k;
+    end
 
     if (dll_reset) begin
-      mode_d = history_d ? TX_CHECK : TX_NORMAL;
+      mode_d = end_committed_d ? TX_NORMAL : TX_DISCARD;
     end
     restart = dll_reset || rollback;
-    restart_ptr = (mode_d == TX_CHECK) ? commit_d - PTR_W'(1) : commit_d;
+    restart_ptr = commit_d;
 
     taken_d = taken_q;
     if (restart) begin
       taken_d = commit_d;
-    end else if (mode_q == TX_NORMAL) begin
-      taken_d = taken_q + PTR_W'(take);
-    end else if (mode_q == TX_DISCARD) begin
+      end_taken_d = end_committed_d;
+    end else begin
       taken_d = taken_q + PTR_W'(pop);
     end
 
@@ -208,15 +211,25 @@ module sdl_vcb_tx
       mode_q <= TX_NORMAL;
       taken_q <= '0;
       commit_q <= '0;
-      history_q <= 1'b0;
+      end_taken_q <= 1'b1;
+      end_committed_q <= 1'b1;
       words_ready_q <= '0;
-      tready_q <= 1'b0;
     end else begin
       mode_q <= mode_d;
       taken_q <= taken_d;
       commit_q <= commit_d;
-      history_q <= history_d;
+      end_taken_q <= end_taken_d;
+      end_committed_q <= end_committed_d;
       words_ready_q <= (mode_d == TX_NORMAL) ? CREDIT_W'(unsent_d) : '0;
+    end
+  end
+
+  // This register leaves reset one cycle before the buffer, so it loads the empty-buffer
+  // value at the edge that releases the buffer and tready is high from the first cycle.
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      tready_q <= 1'b0;
+    end else begin
       tready_q <= tready_d;
     end
   end
@@ -236,6 +249,10 @@ module sdl_vcb_tx
 `ifndef SYNTHESIS
   logic [BEAT_BYTES:0] keep_pad;
   assign keep_pad = {1'b0, s_axis_req.tkeep};
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !tready_q)
+  else $error("sdl_vcb_tx: tready high while the buffer is in reset");
 
   a_axis_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -261,16 +278,15 @@ module sdl_vcb_tx
 
   a_commit_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid |-> mode_q == TX_NORMAL && PTR_W'(commit_words) <= taken_q - commit_q)
-  else $error("sdl_vcb_tx: commit beyond the words taken");
+      commit_valid |-> mode_q == TX_NORMAL && commit_q + PTR_W'(commit_words) == taken_q)
+  else $error("sdl_vcb_tx: commit does not cover exactly the words taken");
 
   a_fill_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_ptr - commit_q <= PTR_W'(DEPTH_WORDS - 1))
+  assert property (@(posedge clk) disable iff (!rst_n) write_ptr - commit_q <= PTR_W'(DEPTH_WORDS))
   else $error("sdl_vcb_tx: buffer overrun");
 
   a_ready_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(words_ready_q) < DEPTH_WORDS)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(words_ready_q) <= DEPTH_WORDS)
   else $error("sdl_vcb_tx: words ready beyond the buffer");
 
   a_taken_bound :

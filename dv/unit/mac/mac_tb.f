@@ -1,0 +1,2 @@
+tb_mac_model.sv
+tb_sdl_mac.sv

@@ -1,0 +1,654 @@
+// Unit testbench of sdl_mac against its cycle model, with models of the frame builder,
+// the TX buffers, the retry buffer and the far end around it.
+module tb_sdl_mac;
+  import sdl_pkg::*;
+  import tb_mac_model_pkg::*;
+
+  parameter bit LARGE = 1'b1;
+
+  localparam sdl_cfg_t CFG = LARGE ? SDL_CFG_LARGE : SDL_CFG_SMALL;
+  localparam int unsigned NV = CFG.num_vcs;
+  localparam int unsigned DP = CFG.dp_words;
+  localparam int unsigned MAX_REPORTS = 20;
+  localparam int unsigned SHARE_FRAMES = 10_000;
+  localparam real SHARE_TOLERANCE = 0.02;  // of the reservation
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.6 clk = ~clk;
+
+  // DUT
+  sdl_fct_t fct_rx;
+  logic [NV-1:0][CREDIT_W-1:0] txb_words_ready;
+  logic [LEN_W+4:0] retry_free_words;
+  sdl_grant_t grant;
+  logic grant_take;
+  sdl_vc_words_t refund;
+  sdl_vc_words_t frame_done;
+  logic dll_reset;
+  logic link_up;
+  logic slot_tick;
+  logic slot_cut;
+  logic [MAX_VCS-1:0] slot_mask;
+  sdl_mac_ctrl_t ctrl;
+  sdl_slot_wr_t slot_wr;
+  logic [NV-1:0][CREDIT_W-1:0] credit;
+  sdl_mac_stat_t stat;
+
+  sdl_mac #(
+      .CFG(CFG)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fct_rx          (fct_rx),
+      .txb_words_ready (txb_words_ready),
+      .retry_free_words(retry_free_words),
+      .grant           (grant),
+      .grant_take      (grant_take),
+      .refund          (refund),
+      .frame_done      (frame_done),
+      .dll_reset       (dll_reset),
+      .link_up         (link_up),
+      .slot_tick       (slot_tick),
+      .slot_cut        (slot_cut),
+      .slot_mask       (slot_mask),
+      .ctrl            (ctrl),
+      .slot_wr         (slot_wr),
+      .credit          (credit),
+      .stat            (stat)
+  );
+
+  // KNOBS
+  typedef struct {
+    int unsigned cycles;
+    int unsigned source_rate;  // percent per cycle and VC
+    bit saturated;
+    int unsigned take_rate;  // percent of offered grants taken
+    int unsigned fct_rate;
+    int unsigned stall_rate;  // percent of frame cycles without words
+    int unsigned abort_rate;  // per mille per frame cycle
+    int unsigned dll_rate;  // per 10,000 cycles
+    int unsigned link_down_rate;  // per 10,000 cycles
+    int unsigned slot_write_rate;  // per 10,000 cycles
+    bit random_table;
+    bit slot_external;
+    int unsigned slot_period;
+    int unsigned tick_period;
+    bit random_priority;
+    bit equal_priority;
+    bit tight_limits;
+    int unsigned under_time;
+    int unsigned ack_delay_max;
+    bit measure_share;
+  } knobs_t;
+
+  knobs_t knobs;
+  string test_name;
+  int unsigned seed;
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+
+  task automatic tb_error(input string what);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  function automatic int unsigned rand_below(input int unsigned n);
+    return n == 0 ? 0 : $urandom % n;
+  endfunction
+
+  // NEIGHBOUR STATE
+  int unsigned source_words[MAX_VCS];  // in the TX buffer, not taken
+  int unsigned shown_words[MAX_VCS];  // registered copy shown on txb_words_ready
+  int unsigned far_outstanding[MAX_VCS];  // credit announced by the far end, not yet used
+  bit frame_active = 0;
+  int unsigned frame_vc;
+  int unsigned frame_len;
+  int unsigned frame_sent;
+  int unsigned retry_total;
+  int unsigned retry_held = 0;  // words reserved in the retry buffer
+  int unsigned retry_shown = 0;  // reservation as shown on retry_free_words
+  int unsigned ack_at[$];  // cycles at which reserved words are acknowledged
+  int unsigned ack_words[$];
+  int unsigned link_down_until = 0;
+  int unsigned tick_count = 0;
+
+  // measurement
+  longint unsigned share_words[MAX_VCS];
+  int unsigned frames_done = 0;
+  int unsigned takes = 0;
+  int unsigned cuts = 0;
+  int unsigned aborts = 0;
+  int unsigned overuse_seen = 0;
+  int unsigned underuse_seen = 0;
+  int unsigned resets_seen = 0;
+
+  mac_model model;
+  mac_in_t in;
+
+  // CONFIGURATION
+  task automatic configure();
+    int unsigned left;
+    ctrl = '0;
+    for (int v = 0; v < NV; v++) begin
+      ctrl.priority_level[v] = (v == 0) ? 3'd7 : 3'd0;
+      ctrl.reservation[v] = 8'(256 / NV);
+      ctrl.bw_max[v] = 16'h7FFF;
+      ctrl.bw_min[v] = 16'h8000;
+      ctrl.under_time[v] = 16'(knobs.under_time);
+    end
+    if (knobs.random_priority) begin
+      for (int v = 0; v < NV; v++) ctrl.priority_level[v] = 3'(rand_below(8));
+    end
+    if (knobs.equal_priority) begin
+      for (int v = 0; v < NV; v++) ctrl.priority_level[v] = 3'd2;
+    end
+    // reservations that add up to 256, each at least 8
+    left = 256;
+    for (int v = 0; v < NV; v++) begin
+      int unsigned share;
+      if (v == NV - 1) share = left;
+      else share = 8 + rand_below(left - 8 * (NV - v) + 1);
+      if (share > 255) share = 255;
+      ctrl.reservation[v] = 8'(share);
+      left -= share;
+    end
+    if (knobs.tight_limits) begin
+      for (int v = 0; v < NV; v++) begin
+        ctrl.bw_max[v] = 16'(200 + rand_below(3000));
+        ctrl.bw_min[v] = 16'(-int'(200 + rand_below(6000)));
+      end
+    end
+    ctrl.slot_external = knobs.slot_external;
+    ctrl.slot_period   = 20'(knobs.slot_period);
+  endtask
+
+  function automatic void fill_inputs_from_ctrl();
+    in.slot_external = ctrl.slot_external;
+    in.slot_period   = ctrl.slot_period;
+    for (int v = 0; v < MAX_VCS; v++) begin
+      in.priority_level[v] = ctrl.priority_level[v];
+      in.reservation[v] = ctrl.reservation[v];
+      in.bw_max[v] = int'($signed(ctrl.bw_max[v]));
+      in.bw_min[v] = int'($signed(ctrl.bw_min[v]));
+      in.under_time[v] = ctrl.under_time[v];
+    end
+  endfunction
+
+  // CHECK OUTPUTS AGAINST THE MODEL
+  task automatic compare();
+    mac_out_t e;
+    e = model.outputs();
+    if (grant.valid != e.grant_valid) begin
+      tb_error($sformatf(
+               "grant.valid %0d, model %0d (vc %0d len %0d)",
+               grant.valid,
+               e.grant_valid,
+               e.grant_vc,
+               e.grant_len
+               ));
+    end else if (e.grant_valid && (grant.vc != e.grant_vc || grant.len != e.grant_len)) begin
+      tb_error(
+          $sformatf(
+          "grant vc %0d len %0d, model vc %0d len %0d", grant.vc, grant.len, e.grant_vc, e.grant_len
+          ));
+    end
+    for (int v = 0; v < NV; v++) begin
+      if (credit[v] != e.credit[v]) begin
+        tb_error($sformatf("credit of VC %0d is %0d, model %0d", v, credit[v], e.credit[v]));
+      end
+    end
+    if (slot_cut != e.slot_cut || stat.slot != e.slot || slot_mask != e.slot_mask) begin
+      tb_error($sformatf(
+               "slot cut %0d slot %0d mask %b, model cut %0d slot %0d mask %b",
+               slot_cut,
+               stat.slot,
+               slot_mask,
+               e.slot_cut,
+               e.slot,
+               e.slot_mask
+               ));
+    end
+    if (stat.ev_overuse != e.overuse || stat.ev_underuse != e.underuse) begin
+      tb_error($sformatf(
+               "over-use %b under-use %b, model %b %b",
+               stat.ev_overuse,
+               stat.ev_underuse,
+               e.overuse,
+               e.underuse
+               ));
+    end
+  endtask
+
+  // ONE CYCLE OF THE NEIGHBOURS
+  task automatic drive_cycle();
+    bit take;
+    bit reported;
+    bit abort_frame;
+    int unsigned room_now;
+
+    fill_inputs_from_ctrl();
+    in.fct_valid = 0;
+    in.grant_take = 0;
+    in.refund_valid = 0;
+    in.done_valid = 0;
+    in.dll_reset = 0;
+    in.slot_wr_valid = 0;
+    in.refund_vc = 0;
+    in.refund_words = 0;
+    in.done_vc = 0;
+    in.done_words = 0;
+    in.fct_vc = 0;
+    in.fct_mult = 0;
+    in.slot_wr_index = 0;
+    in.slot_wr_mask = '0;
+
+    // peer reset and link state
+    if (rand_below(10_000) < knobs.dll_rate) begin
+      in.dll_reset = 1;
+      resets_seen++;
+    end
+    if (rand_below(10_000) < knobs.link_down_rate) begin
+      link_down_until = cycle + 5 + rand_below(60);
+    end
+    in.link_up = cycle >= link_down_until;
+
+    // frame in progress: words, slot cut, abort and report
+    reported   = 0;
+    if (frame_active && !in.dll_reset) begin
+      abort_frame = frame_sent < frame_len && rand_below(1000) < knobs.abort_rate;
+      if (abort_frame) begin
+        in.refund_valid = 1;
+        in.refund_vc = frame_vc;
+        in.refund_words = frame_len;
+        source_words[frame_vc] += frame_sent;
+        retry_held -= frame_len;
+        frame_active = 0;
+        reported = 1;
+        aborts++;
+      end else if (slot_cut && !slot_mask[frame_vc] && frame_sent != 0 && frame_sent < frame_len)
+          begin
+        in.done_valid = 1;
+        in.done_vc = frame_vc;
+        in.done_words = frame_sent;
+        in.refund_valid = 1;
+        in.refund_vc = frame_vc;
+        in.refund_words = frame_len - frame_sent;
+        retry_held -= frame_len - frame_sent;
+        ack_at.push_back(cycle + 1 + rand_below(knobs.ack_delay_max));
+        ack_words.push_back(frame_sent);
+        frame_active = 0;
+        reported = 1;
+        cuts++;
+      end else if (frame_sent == frame_len) begin
+        in.done_valid = 1;
+        in.done_vc = frame_vc;
+        in.done_words = frame_len;
+        ack_at.push_back(cycle + 1 + rand_below(knobs.ack_delay_max));
+        ack_words.push_back(frame_len);
+        frame_active = 0;
+        reported = 1;
+      end else if (rand_below(100) >= knobs.stall_rate) begin
+        int unsigned count;
+        count = frame_len - frame_sent < DP ? frame_len - frame_sent : DP;
+        if (source_words[frame_vc] < count) begin
+          tb_error($sformatf("VC %0d was granted words that its TX buffer does not hold", frame_vc
+                   ));
+          count = source_words[frame_vc];
+        end
+        source_words[frame_vc] -= count;
+        frame_sent += count;
+      end
+    end
+    if (in.done_valid) begin
+      if (far_outstanding[in.done_vc] < in.done_words) begin
+        tb_error($sformatf(
+                 "VC %0d sent %0d words with %0d words of far-end credit",
+                 in.done_vc,
+                 in.done_words,
+                 far_outstanding[in.done_vc]
+                 ));
+        far_outstanding[in.done_vc] = 0;
+      end else begin
+        far_outstanding[in.done_vc] -= in.done_words;
+      end
+      frames_done++;
+      if (knobs.measure_share) share_words[in.done_vc] += in.done_words;
+    end
+
+    // take the grant when the frame builder is free
+    take = 0;
+    if (grant.valid && !frame_active && !in.dll_reset && rand_below(100) < knobs.take_rate) begin
+      take = 1;
+      in.grant_take = 1;
+      frame_active = 1;
+      frame_vc = grant.vc;
+      frame_len = grant.len;
+      frame_sent = 0;
+      retry_held += grant.len;
+      if (retry_held > retry_total) begin
+        tb_error($sformatf("granted %0d words with the retry buffer full", grant.len));
+      end
+      takes++;
+    end
+
+    // peer reset: frames in flight are dropped unreported and the far end starts over
+    if (in.dll_reset) begin
+      if (frame_active) source_words[frame_vc] += frame_sent;
+      frame_active = 0;
+      retry_held   = 0;
+      ack_at.delete();
+      ack_words.delete();
+      foreach (far_outstanding[v]) far_outstanding[v] = 0;
+    end
+
+    // acknowledgments free the retry buffer
+    while (ack_at.size() != 0 && ack_at[0] <= cycle) begin
+      void'(ack_at.pop_front());
+      retry_held -= ack_words.pop_front();
+    end
+
+    // far end: one FCT at a time within its own buffer
+    if (!in.dll_reset && rand_below(100) < knobs.fct_rate) begin
+      int unsigned v;
+      int unsigned room;
+      v = rand_below(NV);
+      room = CFG.rx_vc_words - far_outstanding[v];
+      if (room >= FCT_UNIT_WORDS) begin
+        int unsigned mult;
+        mult = room / FCT_UNIT_WORDS;
+        if (mult > FCT_MAX_MULT) mult = FCT_MAX_MULT;
+        mult = 1 + rand_below(mult);
+        in.fct_valid = 1;
+        in.fct_vc = v;
+        in.fct_mult = mult;
+        far_outstanding[v] += mult * FCT_UNIT_WORDS;
+      end
+    end
+
+    // sources
+    for (int v = 0; v < NV; v++) begin
+      int unsigned space;
+      space = CFG.tx_vc_words - source_words[v] - ((frame_active && frame_vc == v) ?
+          frame_sent : 0);
+      if (knobs.saturated) begin
+        source_words[v] += space;
+      end else if (rand_below(100) < knobs.source_rate) begin
+        int unsigned add;
+        add = 1 + rand_below(12);
+        source_words[v] += add < space ? add : space;
+      end
+    end
+
+    // slot tick and table writes
+    tick_count++;
+    in.slot_tick = knobs.tick_period != 0 && (tick_count % knobs.tick_period) < 3;
+    if (rand_below(10_000) < knobs.slot_write_rate) begin
+      in.slot_wr_valid = 1;
+      in.slot_wr_index = rand_below(SLOTS);
+      in.slot_wr_mask  = MAX_VCS'($urandom);
+      if (rand_below(4) == 0) in.slot_wr_index = model.slot;
+    end
+
+    // registered views
+    for (int v = 0; v < NV; v++) in.words_ready[v] = shown_words[v];
+    for (int v = NV; v < MAX_VCS; v++) in.words_ready[v] = 0;
+    room_now = retry_total - retry_shown;
+    in.retry_free = room_now;
+
+    // drive the DUT
+    fct_rx = '{valid: in.fct_valid, vc: VC_W'(in.fct_vc), mult: MULT_W'(in.fct_mult)};
+    for (int v = 0; v < NV; v++) txb_words_ready[v] = CREDIT_W'(in.words_ready[v]);
+    retry_free_words = (LEN_W + 5)'(in.retry_free);
+    grant_take = in.grant_take;
+    refund = '{valid: in.refund_valid, vc: VC_W'(in.refund_vc), words: LEN_W'(in.refund_words)};
+    frame_done = '{valid: in.done_valid, vc: VC_W'(in.done_vc), words: LEN_W'(in.done_words)};
+    dll_reset = in.dll_reset;
+    link_up = in.link_up;
+    slot_tick = in.slot_tick;
+    slot_wr = '{
+        valid: in.slot_wr_valid,
+        index: SLOT_W'(in.slot_wr_index),
+        mask: in.slot_wr_mask
+    };
+
+    // views for the next cycle: a one-cycle lag, allowed by the rules of the MAC
+    for (int v = 0; v < NV; v++) shown_words[v] = source_words[v];
+    retry_shown = retry_held;
+  endtask
+
+  // MAIN LOOP
+  // Each step runs at the falling edge: outputs of the cycle are checked, the inputs of the
+  // cycle are driven, and the model moves on to the next cycle.
+  task automatic run_cycles(input int unsigned count);
+    repeat (count) begin
+      compare();
+      if (stat.ev_overuse != '0) overuse_seen++;
+      if (stat.ev_underuse != '0) underuse_seen++;
+      drive_cycle();
+      model.step(in);
+      cycle++;
+      @(negedge clk);
+      if (knobs.measure_share && frames_done >= SHARE_FRAMES) break;
+    end
+  endtask
+
+  task automatic set_test(input string name);
+    knobs = '{
+        cycles: 30_000,
+        source_rate: 30,
+        saturated: 0,
+        take_rate: 80,
+        fct_rate: 30,
+        stall_rate: 5,
+        abort_rate: 0,
+        dll_rate: 0,
+        link_down_rate: 0,
+        slot_write_rate: 0,
+        random_table: 0,
+        slot_external: 0,
+        slot_period: 0,
+        tick_period: 0,
+        random_priority: 0,
+        equal_priority: 0,
+        tight_limits: 0,
+        under_time: 0,
+        ack_delay_max: 200,
+        measure_share: 0
+    };
+    case (name)
+      "basic": begin
+        knobs.slot_period  = 400;
+        knobs.random_table = 1;
+      end
+      "priority": begin
+        knobs.saturated = 1;
+        knobs.random_priority = 1;
+        knobs.fct_rate = 60;
+      end
+      "share": begin
+        knobs.cycles = 2_000_000;
+        knobs.saturated = 1;
+        knobs.equal_priority = 1;
+        knobs.take_rate = 100;
+        knobs.fct_rate = 100;
+        knobs.stall_rate = 0;
+        knobs.ack_delay_max = 50;
+        knobs.measure_share = 1;
+      end
+      "slots": begin
+        knobs.saturated = 1;
+        knobs.fct_rate = 60;
+        knobs.slot_period = 40 + rand_below(80);
+        knobs.random_table = 1;
+        knobs.slot_write_rate = 30;
+      end
+      "slot_tick": begin
+        knobs.saturated = 1;
+        knobs.fct_rate = 60;
+        knobs.slot_external = 1;
+        knobs.slot_period = 50;
+        knobs.tick_period = 30 + rand_below(60);
+        knobs.random_table = 1;
+      end
+      "dll_reset": begin
+        knobs.dll_rate = 8;
+        knobs.link_down_rate = 8;
+        knobs.slot_period = 300;
+        knobs.random_table = 1;
+      end
+      "bw_flags": begin
+        knobs.saturated = 1;
+        knobs.tight_limits = 1;
+        knobs.random_priority = 1;
+        knobs.under_time = 30 + rand_below(200);
+        knobs.fct_rate = 50;
+      end
+      "abort": begin
+        knobs.abort_rate = 15;
+        knobs.slot_period = 60;
+        knobs.random_table = 1;
+        knobs.fct_rate = 50;
+        knobs.source_rate = 60;
+      end
+      "random": begin
+        knobs.source_rate = 10 + rand_below(80);
+        knobs.saturated = rand_below(3) == 0;
+        knobs.take_rate = 30 + rand_below(71);
+        knobs.fct_rate = 10 + rand_below(80);
+        knobs.stall_rate = rand_below(30);
+        knobs.abort_rate = rand_below(20);
+        knobs.dll_rate = rand_below(6);
+        knobs.link_down_rate = rand_below(6);
+        knobs.slot_write_rate = rand_below(40);
+        knobs.random_table = 1;
+        knobs.slot_external = rand_below(2);
+        knobs.slot_period = 30 + rand_below(500);
+        knobs.tick_period = knobs.slot_external ? 30 + rand_below(200) : 0;
+        knobs.random_priority = 1;
+        knobs.tight_limits = rand_below(2);
+        knobs.under_time = rand_below(300);
+        knobs.ack_delay_max = 1 + rand_below(400);
+      end
+      default: begin
+        $display("FAIL %s seed %0d: no such test", name, seed);
+        $finish;
+      end
+    endcase
+  endtask
+
+  // SEQUENCE
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    set_test(test_name);
+    configure();
+    retry_total = CFG.retry_words;
+    model = new(NV);
+    foreach (source_words[v]) begin
+      source_words[v] = 0;
+      shown_words[v] = 0;
+      far_outstanding[v] = 0;
+      share_words[v] = 0;
+    end
+    fct_rx = '0;
+    txb_words_ready = '0;
+    retry_free_words = '0;
+    grant_take = 0;
+    refund = '0;
+    frame_done = '0;
+    dll_reset = 0;
+    link_up = 1;
+    slot_tick = 0;
+    slot_wr = '0;
+    fill_inputs_from_ctrl();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // program a random slot table through slot_wr before traffic
+    if (knobs.random_table) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        compare();
+        drive_idle_write(s);
+        model.step(in);
+        cycle++;
+        @(negedge clk);
+      end
+    end
+
+    run_cycles(knobs.cycles);
+
+    if (knobs.measure_share) check_share();
+    if (takes == 0) tb_error("no grant was taken");
+    if (test_name == "bw_flags" && overuse_seen == 0 && underuse_seen == 0) begin
+      tb_error("no over-use or under-use event in the flag test");
+    end
+    if ((test_name == "slots" || test_name == "slot_tick") && cuts == 0) begin
+      tb_error("no frame was cut at a slot boundary");
+    end
+    $display("cycles %0d, takes %0d, frames %0d, cuts %0d, aborts %0d, peer resets %0d,", cycle,
+             takes, frames_done, cuts, aborts, resets_seen);
+    $display("over-use cycles %0d, under-use cycles %0d", overuse_seen, underuse_seen);
+    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
+    $finish;
+  end
+
+  // one table entry written while nothing else happens; VC0 stays allowed everywhere
+  task automatic drive_idle_write(input int unsigned s);
+    fill_inputs_from_ctrl();
+    in.fct_valid = 0;
+    in.grant_take = 0;
+    in.refund_valid = 0;
+    in.done_valid = 0;
+    in.dll_reset = 0;
+    in.link_up = 1;
+    in.slot_tick = 0;
+    for (int v = 0; v < MAX_VCS; v++) in.words_ready[v] = 0;
+    in.retry_free = retry_total;
+    in.slot_wr_valid = 1;
+    in.slot_wr_index = s;
+    in.slot_wr_mask = MAX_VCS'($urandom) | MAX_VCS'(1);
+    fct_rx = '0;
+    txb_words_ready = '0;
+    retry_free_words = (LEN_W + 5)'(retry_total);
+    grant_take = 0;
+    refund = '0;
+    frame_done = '0;
+    dll_reset = 0;
+    link_up = 1;
+    slot_tick = 0;
+    slot_wr = '{valid: 1'b1, index: SLOT_W'(s), mask: in.slot_wr_mask};
+  endtask
+
+  // share of each VC against its reservation
+  task automatic check_share();
+    longint unsigned total;
+    total = 0;
+    foreach (share_words[v]) total += share_words[v];
+    if (frames_done < SHARE_FRAMES) begin
+      tb_error($sformatf("only %0d frames in the share run", frames_done));
+    end
+    for (int v = 0; v < NV; v++) begin
+      real share;
+      real target;
+      share  = real'(share_words[v]) / real'(total);
+      target = real'(ctrl.reservation[v]) / 256.0;
+      $display("share VC %0d: %f of the words, reservation %f", v, share, target);
+      if (share < target * (1.0 - SHARE_TOLERANCE) || share > target * (1.0 + SHARE_TOLERANCE))
+          begin
+        tb_error($sformatf("VC %0d share %f outside 2 %% of %f", v, share, target));
+      end
+    end
+  endtask
+
+  // watchdog in cycles
+  initial begin
+    repeat (3_000_000) @(posedge clk);
+    $display("FAIL %s seed %0d: cycle watchdog", test_name, seed);
+    $finish;
+  end
+
+endmodule
