@@ -151,11 +151,19 @@ Reset behaviour at the ports
 
 While ``rst_n`` is low, ``tready`` of every slave port, ``s_bc_rsp.ready`` and
 ``pready`` are low, and ``tvalid`` of every master port, ``m_bc_req.valid``, ``tx_en``
-and ``irq`` are low. The reset synchronizer releases the core two ``clk`` edges after
-``rst_n`` rises. ``tready``, ``s_bc_rsp.ready`` and ``pready`` are registers and rise one
-cycle after that, so a transfer offered in the first cycle after the release is held and
-accepted in the second. A lane's receive
-reset affects only that lane (see :doc:`specification`, "Clocks and resets").
+and ``irq`` are low. The core leaves reset at the third ``clk`` edge after ``rst_n``
+rises: two edges of the reset synchronizer and one more register, which releases the ready
+registers of the packet and broadcast ports one edge ahead of the rest.
+
+- ``tready`` of every slave port and ``s_bc_rsp.ready`` are high from the first cycle
+  after the core leaves reset, so a beat or a broadcast offered in that cycle is accepted
+  in it.
+- ``pready`` is low in the first cycle after the core leaves reset. An APB transfer whose
+  setup phase falls in reset completes in the second cycle, and one whose setup phase is
+  the first cycle completes without a wait state (see :doc:`registers`).
+
+A lane's receive reset affects only that lane (see :doc:`specification`, "Clocks and
+resets"). It stops neither the packet and broadcast ports nor the APB port.
 
 Where requests meet
 -------------------

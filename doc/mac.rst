@@ -50,10 +50,11 @@ Credit is counted in words per VC. It starts at zero and changes as follows.
   ``fct_rx``.
 - A take subtracts ``grant.len`` from the granted VC, shown in the cycle after the take.
 - A refund adds its words back, shown two cycles after the ``refund`` pulse. A refund is
-  limited to the words still held for its VC (see below), so it never adds more than was
-  taken and not yet reported.
-- ``dll_reset`` sets every VC's credit to zero. An FCT, take or refund in the same cycle,
-  and a refund in the cycle before, are dropped.
+  limited to the words held for its VC in the cycle after the pulse (see below), so it
+  never adds more than was taken and not yet reported.
+- ``dll_reset`` sets every VC's credit and held count to zero. An FCT, take or refund in
+  the same cycle, and a refund in the cycle before, are dropped, and so are the releases
+  of ``frame_done`` and ``refund`` pulses in the same cycle and the cycle before.
 
 Credit saturates at 4095 words, which a far end that keeps to its own buffer never reaches.
 A grant never exceeds its VC's credit, and credit never goes below zero, so no VC is ever
@@ -154,6 +155,41 @@ Credit comes back only when the far end has drained words and sent an FCT. With 
 receive buffer per VC and a 100 m cable, credit returns about 480 cycles after it is spent,
 so one VC alone is limited to about 11 Gb/s. The full link rate needs two or more VCs with
 data.
+
+Slot start latency
+------------------
+
+We count the path from the first cycle of a new slot (``slot_cut``) to the SDF of the
+slot's VC on ``tx_data`` in the large build. The VC is alone in its slot and has words and
+credit, the boundary falls inside another VC's maximum frame, every RX VC owes FCTs and a
+broadcast is pending. This is a count from the RTL, not a measurement. No make target
+measures it yet.
+
+- The cut held in ``sdl_rtx`` acts in the cycle after ``slot_cut``, and its END takes one
+  word.
+- The grant for the slot's VC is offered from the second cycle after ``slot_cut``, while
+  the frame builder sends what goes ahead of it.
+- Ahead of the SDF go up to 12 words already in the ``sdl_rtx`` output stage and the
+  ``sdl_mlane`` queue, the broadcast frame (4 words), the END (1), the FCT frames (at most
+  16, 32 words, because a VC with more than 496 words of room announces twice), ACK words
+  (4) and a FULL word (1). That is 54 words, 27 cycles at 2 words per cycle.
+- A CC column and an ALIGN column can fall in that time (4 cycles), and the lane encoder
+  adds about 2.
+
+This gives about 34 cycles after ``slot_cut``, and 37 after a rising edge of ``slot_tick``
+with the external source, against the target of one maximum frame time plus 16 cycles (49).
+
+Unit testbench
+--------------
+
+The testbench in ``dv/unit/mac`` runs ``sdl_mac`` alone in both builds. Models of the frame
+builder, the TX buffers, the retry buffer and the far end drive it within the rules below,
+and a cycle model written from this chapter predicts the grant, the credit, the slot
+outputs and the over-use and under-use pulses, which are compared in every cycle. The
+testbench also checks that no frame takes words that its TX buffer does not hold and that
+no VC sends beyond the credit that the far end announced. The ``share`` test runs 10,000
+frames with every VC at one priority and saturated, and fails when a VC's share of the
+words is more than 2 % of its reservation away from it.
 
 Rules for the neighbours
 ------------------------

@@ -12,22 +12,45 @@ Access
   while ``rst_n`` is asserted and in the first cycle after reset ends, so a transfer whose
   setup phase falls inside reset completes one cycle after reset, with the data of the
   reset state.
-- Read data and ``PSLVERR`` are sampled in the setup phase, so a read returns the register
-  as it was in the setup cycle. Reads have no side effects.
+- Read data and ``PSLVERR`` are sampled in the setup phase (or, after reset, in the wait
+  cycle), so a read returns the register as it was in that cycle. Reads have no side
+  effects.
 - ``PSLVERR`` is asserted in the access phase for an unmapped address and for an address
   that is not word aligned. Such a write has no effect. The registers of lanes and VCs that
   the build does not have are unmapped (the small build has lane 0 and VCs 0 and 1 only).
 - A write takes effect at the end of its access phase. ``PSTRB`` selects the bytes written
-  in read-write registers. Bits that a table marks as reserved read as zero and ignore
-  writes.
+  in read-write registers and the bytes of ``IRQ_STATUS`` that a write of ones clears.
+  Bits that a table marks as reserved read as zero and ignore writes.
 - A write to a read-only register is ignored and completes without an error.
-- ``PPROT`` is not checked.
+- ``PPROT`` is ignored, and every register is open to every master. The codec holds no
+  secure or privileged state, so we leave access control to the interconnect, which must
+  filter transfers where a system needs it.
 
 Counters are 32 bits wide, read-only and saturating at ``0xFFFFFFFF``. A write of any value,
-with any ``PSTRB``, clears a counter. When an event and a clearing write meet in the same
-cycle (the event pulse at the ``sdl_mgmt`` input in the write's access cycle), the event is
-kept. The counter then reads back as the event's increment, 1 for a single event. An event
-in the access cycle of a write of one to ``IRQ_STATUS`` likewise leaves its bit set.
+with any ``PSTRB``, clears a counter.
+
+Where two requests meet on one register, the outcome is as follows. An event means its
+pulse at the ``sdl_mgmt`` input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in the same cycle
+     - Outcome
+   * - an event and the access cycle of a write that clears its counter
+     - The event is kept. The counter reads back as the event's increment, 1 for a single
+       event.
+   * - an event and the setup cycle of a read of its counter
+     - The read returns the count without that event. The event is counted from the next
+       cycle.
+   * - an event and the access cycle of a write of one to its ``IRQ_STATUS`` bit
+     - The bit stays set.
+   * - a write to ``SLOT_MASK`` and a slot change
+     - From the third cycle after the write's access cycle, the mask in force is the new
+       entry whenever its slot is current, also when the slot changed in between.
+   * - a write to ``BW_LIMIT`` and a bandwidth credit update
+     - The update uses the limits that hold in the cycle after its ``frame_done`` (see
+       :doc:`mac`).
 
 Address map
 ~~~~~~~~~~~
@@ -295,5 +318,5 @@ VCS      VCs-1:0   RW      all ones  bit v set: VC v may start data frames in sl
 
 A write reaches the medium access controller on ``slot_wr`` in the cycle after its access
 phase. A read returns a copy kept in the register block. A write to the entry of the
-current slot changes the grants offered from then on, but does not cut a frame in
-progress.
+current slot changes the grants offered from then on. It ends a frame in progress only
+while a slot cut is still held in the frame builder (see :doc:`rtx`, "Slot cut").

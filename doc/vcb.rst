@@ -26,6 +26,7 @@ NV is ``CFG.num_vcs`` and DP is ``CFG.dp_words``. All ports are on ``clk``.
 ========================  ======  =========================  ===============================================
 Port                      Dir     Type                       Meaning
 ========================  ======  =========================  ===============================================
+``port_rst_n``            in      1 bit                      reset of the ready registers, released first
 ``s_axis_req[v]``         in      ``axis_req_t``             packets to send on VC v
 ``s_axis_rsp[v]``         out     ``axis_rsp_t``             ``tready``, registered
 ``m_axis_req[v]``         out     ``axis_req_t``             packets received on VC v, registered
@@ -92,11 +93,11 @@ partial entry stays in the staging registers until it fills and can be read from
 The RAM port serves one write or one read per cycle. A read goes first unless the staging
 registers could not take another beat, so both sides keep up with DP words per cycle.
 
-The buffer keeps at most ``tx_vc_words`` − 1 words accepted and not committed. One word
-below the commit point is kept for the peer reset check (below). ``tready`` is a register.
-It is high in a cycle when, after the previous cycle, there is room for one more beat of
-DP + 1 words in both the staging registers and the buffer. It is low while ``rst_n`` is
-low and in the first cycle after the release.
+The buffer keeps at most ``tx_vc_words`` words accepted and not committed. ``tready`` is
+a register. It is high in a cycle when, after the previous cycle, there is room for one
+more beat of DP + 1 words in both the staging registers and the buffer, so a stream of
+full beats stops one or two words short of the size. ``tready`` is low while ``rst_n`` is
+low and high from the first cycle after the release (see `Reset`_).
 
 Words to the frame builder
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -116,12 +117,12 @@ Each VC fetches its next words into its own prefetch of 5·DP words, so the VC s
   so it counts a beat from the cycle after it is accepted. Every word it counts can be
   taken without waiting for the source.
 
-Taken words stay in the buffer until they are committed. ``txb_commit`` frees the oldest
-``words`` taken words of its VC and must not exceed the words taken and not committed.
-A rollback moves the take point of its VC back to the commit point, so every taken word
-that is not committed is shown again from the head. A commit and a rollback of the same
-VC in one cycle act in that order, so the rollback returns only words beyond the commit.
-A take from the VC being rolled back in the same cycle is not allowed. After a rollback the
+Taken words stay in the buffer until they are committed. ``txb_commit`` frees the
+``words`` taken words of its VC, which must be every word taken before the cycle of the
+commit and not yet committed. A take in the cycle of the commit belongs to the next
+commit. A rollback moves the take point of its VC back to the commit point, so every taken
+word that is not committed is shown again from the head. A take from the VC being rolled
+back in the same cycle is not allowed. After a rollback the
 VC shows no words for at least two cycles while its prefetch refills.
 
 Receive buffer
@@ -133,8 +134,7 @@ Words in
 ``rxd_words`` are stored in the RX buffer of ``rxd_vc`` with no backpressure. The buffer
 holds ``rx_vc_words`` words in its RAM, in the same staging, RAM and prefetch structure as
 the transmit side. A word counts as used from the cycle after it arrives until it is moved
-into the prefetch. The FCT generator grants credit for at most ``rx_vc_words`` − 1 used words,
-because the last word is kept for an errored end.
+into the prefetch. The FCT generator grants credit for all ``rx_vc_words`` words.
 
 Beats out
 ~~~~~~~~~
@@ -156,13 +156,14 @@ word is sent only when it is full.
 Credit violation
 ~~~~~~~~~~~~~~~~
 
-A far end that keeps to its credit never fills the last word of an RX buffer. When a word
-arrives that does not fit, we act as follows.
+A far end that keeps to its credit never sends a word that finds the RX buffer full. When
+such a word arrives, we act as follows.
 
-- A packet in progress is ended with an EEP word (EEP FILL FILL FILL) in the last free
-  word, and the rest of its words are dropped up to and including its own end word.
-- A packet that has not started yet is dropped in full, unless it is a single end word and
-  a word is still free.
+- A packet in progress is ended with an EEP word (EEP FILL FILL FILL), and the rest of its
+  words are dropped up to and including its own end word. The EEP word is held in a
+  register of its own until the sink frees a word, and it is stored ahead of any later
+  word. While it is held it counts as one used word.
+- A packet that has not started yet is dropped in full.
 - ``ev.ev_rx_overflow[v]`` pulses for one cycle, one cycle after each packet starts being
   cut or dropped.
 
@@ -174,7 +175,7 @@ Flow control tokens
 For each RX VC the generator keeps the credit announced and not yet used, which FCTs add to
 and every word on ``rxd`` of that VC takes from, down to zero. The room of a VC is
 
-   room = (``rx_vc_words`` − 1) − used − credit announced and not yet used
+   room = ``rx_vc_words`` − used − credit announced and not yet used
 
 and a VC with room of at least 16 words can announce min(31, room / 16) units of 16 words
 (a shift, not a divide).
@@ -185,9 +186,9 @@ and a VC with room of at least 16 words can announce min(31, room / 16) units of
 - VCs are served round robin, starting after the VC served last. The VC of the request on
   offer and the VC taken in the previous cycle are skipped.
 - While ``link_up`` is low no request is offered, and a request on offer is withdrawn.
-- With every RX buffer empty and all credit announced, the far end holds between
-  ``rx_vc_words`` − 16 and ``rx_vc_words`` − 1 words of credit per VC (496 to 511 in the
-  large build, 240 to 255 in the small build).
+- With every RX buffer empty and all credit announced, the far end holds exactly
+  ``rx_vc_words`` words of credit per VC (512 in the large build, 256 in the small build),
+  because both sizes are multiples of 16.
 
 Broadcasts
 ----------
@@ -210,15 +211,15 @@ broadcast leaving in the same cycle. A take or rollback in that cycle has no fur
 effect, an ``fct_take`` adds no credit, a ``bc_rx`` is dropped with the queued broadcasts
 and a ``bc_take`` empties the transmit register as usual.
 
-- Each TX VC moves its take point back to its commit point. If any word of the VC has been
-  committed since reset and the last committed word is not an end word, the far end has a
-  partly sent packet, so the words from the commit point up to and including the next end
-  word are dropped, also those that the source has not yet sent. This is found by reading
-  the last committed word back, which takes a few cycles. Until the drop is over the VC
-  shows no words and ``txb_words_ready`` is zero.
+- Each TX VC moves its take point back to its commit point. If the last committed word
+  is not an end word, the far end has a partly sent packet, so the words from the commit
+  point up to and including the next end word are dropped, also those that the source has
+  not yet sent. Each VC keeps a flag for this, set from the K flags of the last word taken
+  when a commit arrives, and set at reset. Until the drop is over the VC shows no words and
+  ``txb_words_ready`` is zero.
 - Each RX VC with a packet in progress appends an EEP word, so the packet is delivered
-  with ``tlast`` and ``tuser``. A packet being dropped after a credit violation stops
-  being dropped.
+  with ``tlast`` and ``tuser``. When the buffer is full, the EEP word is held as for a
+  credit violation. A packet being dropped after a credit violation stops being dropped.
 - The FCT generator sets the announced credit of every VC to zero, withdraws its request
   and offers none in the next cycle. After that it announces the free space of every VC
   again.
@@ -233,8 +234,13 @@ Reset
 All control state is reset by ``rst_n``. RAM, staging, prefetch and broadcast payloads
 are not, and no word is read before it has been written. While ``rst_n`` is low every
 ``tready`` and ``s_bc_rsp.ready`` are low and ``m_axis_req``, ``m_bc_req``, ``fct_req``
-and ``bc_req`` are not valid. The ready signals rise at the first ``clk`` edge after the
-release, and the first FCT request follows ``link_up``.
+and ``bc_req`` are not valid.
+
+The ``tready`` registers and the ``s_bc_rsp.ready`` register are reset by ``port_rst_n``
+instead, which ``sdl_codec`` releases one ``clk`` edge before ``rst_n``. They load their
+empty-buffer value, which is high, at the edge that releases ``rst_n``, so a beat or a
+broadcast offered in the first cycle after the release is accepted in that cycle. The
+first FCT request follows ``link_up``.
 
 Events
 ------
@@ -257,9 +263,9 @@ TX buffer RAM per VC               64 x 144 bits        64 x 72 bits
 RX buffer RAM per VC               128 x 144 bits       128 x 72 bits
 staging registers per buffer       8 words              4 words
 prefetch per buffer                10 words             5 words
-TX words held, accepted and not    255                  127
+TX words held, accepted and not    256                  128
 committed, at most
-RX credit announced, at most       511                  255
+RX credit announced, at most       512                  256
 receive broadcast FIFO             5 entries            5 entries
 =================================  ===================  ===================
 
@@ -270,6 +276,7 @@ Each module ends with concurrent assertions, off in synthesis. They check that t
 AXI4-Stream ports and broadcast ports hold a waiting transfer stable, that ``tkeep`` is
 contiguous and full before ``tlast``, that takes stay within the words shown and commits
 within the words taken, that no take meets a rollback of its VC, that staging, prefetch,
-buffer and FIFO bounds hold, that an open RX packet always has room for its end, that the
-FCT request is stable and never announces more than the buffer, and that VC numbers on
-the inputs are built.
+buffer and FIFO bounds hold, that a commit covers exactly the words taken, that a held EEP
+word never meets an open packet, that no ready signal is high while its buffer is in
+reset, that the FCT request is stable and never announces more than the buffer, and that
+VC numbers on the inputs are built.
