@@ -72,6 +72,7 @@ module tb_sdl_mac;
     int unsigned link_down_rate;  // per 10,000 cycles
     int unsigned slot_write_rate;  // per 10,000 cycles
     bit random_table;
+    bit vc0_everywhere;  // random table keeps VC0 in every slot
     bit slot_external;
     int unsigned slot_period;
     int unsigned tick_period;
@@ -447,6 +448,7 @@ module tb_sdl_mac;
         link_down_rate: 0,
         slot_write_rate: 0,
         random_table: 0,
+        vc0_everywhere: 1,
         slot_external: 0,
         slot_period: 0,
         tick_period: 0,
@@ -482,6 +484,7 @@ module tb_sdl_mac;
         knobs.fct_rate = 60;
         knobs.slot_period = 40 + rand_below(80);
         knobs.random_table = 1;
+        knobs.vc0_everywhere = 0;
         knobs.slot_write_rate = 30;
       end
       "slot_tick": begin
@@ -491,6 +494,7 @@ module tb_sdl_mac;
         knobs.slot_period = 50;
         knobs.tick_period = 30 + rand_below(60);
         knobs.random_table = 1;
+        knobs.vc0_everywhere = 0;
       end
       "dll_reset": begin
         knobs.dll_rate = 8;
@@ -596,7 +600,7 @@ module tb_sdl_mac;
     $finish;
   end
 
-  // one table entry written while nothing else happens; VC0 stays allowed everywhere
+  // one table entry written while nothing else happens
   task automatic drive_idle_write(input int unsigned s);
     fill_inputs_from_ctrl();
     in.fct_valid = 0;
@@ -610,7 +614,7 @@ module tb_sdl_mac;
     in.retry_free = retry_total;
     in.slot_wr_valid = 1;
     in.slot_wr_index = s;
-    in.slot_wr_mask = MAX_VCS'($urandom) | MAX_VCS'(1);
+    in.slot_wr_mask = MAX_VCS'($urandom) | MAX_VCS'(knobs.vc0_everywhere);
     fct_rx = '0;
     txb_words_ready = '0;
     retry_free_words = (LEN_W + 5)'(retry_total);
