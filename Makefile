@@ -17,7 +17,7 @@ TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-initial unique --x-assign unique -O2 -j $(JOBS) \
             -CFLAGS -O1 -CFLAGS -fno-var-tracking-assignments
 
-.PHONY: all lint lint-table elab test tbs test-top test-large test-lane test-dll mutants mutants-ci model clean
+.PHONY: all lint lint-table elab test tbs test-top test-large test-lane test-dll test-mac mutants mutants-ci model clean
 
 all: lint elab test
 
@@ -53,11 +53,12 @@ elab:
 	done
 
 # TESTS
-test: test-lane test-dll test-top test-large
+test: test-lane test-dll test-mac test-top test-large
 
 # the testbench binaries, which can be built in parallel with make -j5 tbs
 tbs: $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_large/Vsdl_tb_top \
-     $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll
+     $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll \
+     $(BUILD)/tb_mac_small/Vtb_sdl_mac $(BUILD)/tb_mac_large/Vtb_sdl_mac
 
 $(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tests/*.svh dv/tb.f)
 	@mkdir -p $(BUILD)/tb_small
@@ -106,6 +107,18 @@ $(BUILD)/tb_dll_%/Vtb_sdl_dll: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/dll
 test-dll: $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll
 	bash dv/run_tests.sh $(BUILD)/tb_dll_small/Vtb_sdl_dll dv/unit/dll/dll.list $(BUILD)/tb_dll_small dv/unit/dll/known_fail.list
 	bash dv/run_tests.sh $(BUILD)/tb_dll_large/Vtb_sdl_dll dv/unit/dll/dll.list $(BUILD)/tb_dll_large dv/unit/dll/known_fail.list
+
+MAC_TB_F := dv/unit/mac/mac_tb.f
+
+$(BUILD)/tb_mac_%/Vtb_sdl_mac: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/mac/*)
+	@mkdir -p $(BUILD)/tb_mac_$*
+	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_mac_$* -F $(RTL_F) -F $(MAC_TB_F) \
+	  -GLARGE=$(if $(filter large,$*),1,0) --top-module tb_sdl_mac -o Vtb_sdl_mac \
+	  > $(BUILD)/tb_mac_$*/build.log 2>&1 || (tail -40 $(BUILD)/tb_mac_$*/build.log; exit 1)
+
+test-mac: $(BUILD)/tb_mac_small/Vtb_sdl_mac $(BUILD)/tb_mac_large/Vtb_sdl_mac
+	bash dv/run_tests.sh $(BUILD)/tb_mac_small/Vtb_sdl_mac dv/unit/mac/mac.list $(BUILD)/tb_mac_small dv/unit/mac/known_fail.list
+	bash dv/run_tests.sh $(BUILD)/tb_mac_large/Vtb_sdl_mac dv/unit/mac/mac.list $(BUILD)/tb_mac_large dv/unit/mac/known_fail.list
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of rtl/. CI runs

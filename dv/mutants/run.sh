@@ -27,8 +27,11 @@ run_one() {
   # APPLY
   now=$(sed -n "${line}p" "$dir/$file")
   if [ "$now" != "$old" ]; then
-    line=$(grep -n -x -F -- "$old" "$dir/$file" | cut -d: -f1)
-    if [ "$(echo "$line" | grep -c .)" != 1 ]; then
+    # The line has moved: the nearest copy of its text is taken.
+    line=$(grep -n -x -F -- "$old" "$dir/$file" | cut -d: -f1 |
+      awk -v n="$line" '{ d = $1 - n; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = $1 } }
+        END { print at }')
+    if [ -z "$line" ]; then
       echo "LINE GONE" > "$dir/verdict"
       return
     fi
