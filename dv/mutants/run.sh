@@ -46,6 +46,8 @@ run_one() {
     lane) top=tb_sdl_lane tb_f=dv/unit/lane/lane_tb.f params= ;;
     dll_small) top=tb_sdl_dll tb_f=dv/unit/dll/dll_tb.f params=-GLARGE=0 ;;
     dll_large) top=tb_sdl_dll tb_f=dv/unit/dll/dll_tb.f params=-GLARGE=1 ;;
+    mac_small) top=tb_sdl_mac tb_f=dv/unit/mac/mac_tb.f params=-GLARGE=0 ;;
+    mac_large) top=tb_sdl_mac tb_f=dv/unit/mac/mac_tb.f params=-GLARGE=1 ;;
     top_small) top=sdl_tb_top tb_f=dv/tb.f params=-GBUILD_SMALL=1 ;;
     top_large) top=sdl_tb_top tb_f=dv/tb.f params=-GBUILD_SMALL=0 ;;
     *)
