@@ -232,6 +232,16 @@ committed test, for both builds.
 The drain adds a cycle of waiting per row still ahead of the frame, which happens only when
 frames follow each other closely.
 
+The NACK path is the one figure with a limit of its own. The specification allows at most
+3 cycles from the error word (or the failing END) at the ``sdl_rrx`` input to the NACK word
+on ``tx_words`` of the same end: the 2 cycles above to the verdict and 1 for ``sdl_rtx`` to
+insert the word. The ``retry_timing`` case of ``make test-dll`` checks it in both builds.
+The rest of the retry budget is given in :doc:`rtx`.
+
+``sdl_rrx`` takes DP words in every cycle, and the drain reads one row per cycle, so the
+holding buffer keeps up with back-to-back maximum frames. The ``line_rate`` case of
+``make test-dll`` checks that delivery keeps pace with the frames sent in both builds.
+
 Choices
 -------
 

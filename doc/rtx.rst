@@ -9,7 +9,8 @@ cumulative ACKs and resends on NACK. The stream runs without gaps between frames
 
 The unit is built from six modules:
 
-- ``sdl_rtx`` wires the others together.
+- ``sdl_rtx`` wires the others together and watches which broadcast start words leave on
+  ``tx_words``.
 - ``sdl_rtx_frame`` is the frame scheduler. It chooses the next frame, builds start words,
   END words and CRCs, decides when FULL is due, and owns the polarity, the next D number
   and the allocation pointer of the data retry buffer.
@@ -212,11 +213,18 @@ The FULL condition holds in a cycle when any of these is true:
 - ``grant.valid`` is set and the D window is full or the grant does not fit;
 - ``fct_req.valid`` is set and the D window is full;
 - ``bc_req.valid`` is set and the B window is full;
-- the free space is less than 64 words and at least one D frame is unacknowledged, which
-  covers a waiting frame that ``sdl_mac`` shortened to the free space;
-- the main stream is between frames or in an idle frame, nothing else is waiting to be
-  sent (no ALIGN, resend, FCT, grant or broadcast) and at least one D or B frame is
-  unacknowledged.
+- the main stream is between frames or in an idle frame with no ALIGN, resend, FCT or
+  grant waiting, less than 64 words of the data retry buffer are free and at least one D
+  frame is unacknowledged;
+- the main stream is in the same state, no broadcast is waiting and at least one D or B
+  frame is unacknowledged.
+
+``sdl_mac`` shortens every grant to the free space and offers none when no space is free.
+A frame that lacks space therefore shows up here as an idle main stream with little space
+left, which is the fourth case. It also holds while only broadcasts are being sent,
+because their ACKs release nothing in space D. Note that it can also hold when the VCs
+simply have no data while most of the buffer is still unacknowledged, so FULL is then sent
+somewhat more often than the rule needs.
 
 The last case recovers a lost trailing ACK. Without it an idle link would hold those
 frames until new traffic came, because an idle frame with the right numbers asks the far
@@ -261,7 +269,9 @@ whatever its kind, rolling back a first transmission as above. Both spaces rewin
 oldest unacknowledged frame without a change of polarity and without an ALIGN word of ours,
 because ``sdl_mlane`` sends its own ALIGN column with ``abort_frame``. A broadcast frame in
 progress is dropped and sent again. The far end drops the copies that it already has as
-duplicates. Broadcasts in the B window at a mask change are marked delayed, as at a NACK.
+duplicates. A broadcast whose SBF has already been taken by ``sdl_mlane`` is marked
+delayed, because the rewind sends it again. A broadcast not yet sent keeps its flag, which
+is set only if it was accepted during a retry episode.
 ``sdl_mlane`` changes the mask, and pulses ``mask_change``, when the link goes down and
 when it comes up again, so a frame cut short by an outage is always sent again whole.
 
@@ -335,8 +345,9 @@ Field                  Cause
 Latency
 -------
 
-These figures follow from the pipeline. They have not yet been measured by a committed
-test.
+These figures follow from the pipeline. The ``retry_timing`` case of ``make test-dll``
+checks the two NACK figures in both builds, and the others are not yet measured by a
+committed test.
 
 - Grant to SDF on ``tx_words``: one cycle when the main stream is between frames, since
   the SDF is loaded in the cycle the grant is seen. An idle frame in front adds up to two.
@@ -361,6 +372,36 @@ cycles, so the output stage fills to two words and every word in front costs two
 The worst case is the rest of a broadcast frame (three words) ahead of an SBF or ALIGN
 word, with two words in the output stage, which adds up to about seven cycles to the
 figures above. Shortening the pipeline would not remove any of it.
+
+Retry budget
+~~~~~~~~~~~~
+
+The requirement is that a corrupted frame is fully delivered within the measured round
+trip plus one maximum frame time (33 cycles in the large build) plus 64 cycles. The time
+runs from the corrupted frame's END at the far ``sdl_rrx`` to the last beat of its resent
+copy leaving the far VC port. The round trip is the sum of the two one-way times from an
+``sdl_rtx`` output to the far ``sdl_rrx`` input. The specification allows the receiver at
+most 3 cycles from the error word at the ``sdl_rrx`` input to the NACK word on
+``tx_words`` of the same end, 2 to the verdict and 1 to insert it. We budget the rest of
+the path as follows, for the large build.
+
+=====================================================================  ======
+Segment                                                                Cycles
+=====================================================================  ======
+error word at ``sdl_rrx`` to NACK on ``tx_words``                      3
+NACK arrival at ``sdl_rtx`` to the resend on ``tx_words``              3
+ALIGN column                                                           2
+four B resends nested in the resent frame                              8
+ACK words inside the resent frame                                      2
+the resent maximum frame                                               33
+``sdl_rrx`` and ``sdl_vcb`` of the far end                             7
+drain of 32 beats at the far VC port                                   31
+total beyond the round trip                                            89
+=====================================================================  ======
+
+That is the round trip + 33 + 56 against the required round trip + 33 + 64. No committed
+test measures the whole sum yet.
+
 Assertions
 ----------
 
@@ -371,5 +412,7 @@ offered and words only while available, that ``tx_valid`` is contiguous and an o
 stays unchanged until taken, that the frame, word and broadcast queues never overflow or
 underflow, that frames are allocated in number order, that a descriptor is fetched only
 for a frame still held, that no broadcast frame starts inside an FCT or idle frame, that
-no idle frame starts while a broadcast is still to be sent, and that no NACK, ACK or FULL
-word goes ahead of the ALIGN word of a resend.
+no idle frame starts while a broadcast is still to be sent, that no NACK, ACK or FULL
+word goes ahead of the ALIGN word of a resend or into a broadcast frame, that a beat holds
+at most one SBF, and that a broadcast already sent is built again only with the delayed
+flag.

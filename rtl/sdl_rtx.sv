@@ -214,29 +214,57 @@ module sdl_rtx
       .rs_pop      (rs_pop)
   );
 
+  // BROADCASTS ON THE LINE
+  // A broadcast counts as sent once the multi-lane layer has taken its SBF. A beat holds at
+  // most one SBF.
+  logic             sbf_taken;
+  logic [SEQ_W-1:0] sbf_seq;
+  logic [      1:0] sbf_count;
+
+  always_comb begin
+    // Only the number of the parameter field is read here.
+    // verilator lint_off UNUSEDSIGNAL
+    sdl_sbf_param_t sbf;
+    // verilator lint_on UNUSEDSIGNAL
+    sbf_taken = 1'b0;
+    sbf_seq   = '0;
+    sbf_count = '0;
+    for (int j = 0; j < DP; j++) begin
+      sbf = sdl_sbf_param_t'(cw_param(tx_words[j].data));
+      if (tx_ready && tx_valid[j] && is_cw(tx_words[j]) && cw_of(tx_words[j].data) == CW_SBF) begin
+        sbf_taken = 1'b1;
+        sbf_seq   = sbf.seq;
+        sbf_count = sbf_count + 2'd1;
+      end
+    end
+  end
+
   // BROADCAST RETRY
   sdl_rtx_bcast #(
       .CFG(CFG)
   ) u_bcast (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .bc_req     (bc_req),
-      .bc_take    (bc_take),
-      .enable     (link_up && !abort && !dll_reset),
-      .pol        (pol),
-      .episode    (episode),
-      .rewind     (abort && !dll_reset),
-      .drop_open  (mask_change),
-      .flush      (dll_reset),
-      .ack_rx     (ack_rx),
-      .bw_words   (bw_words),
-      .bw_count   (bw_count),
-      .bw_phase   (bw_phase),
-      .bw_pop     (bw_pop),
-      .last_taken (b_last_taken),
-      .busy       (b_busy),
-      .wait_full  (b_wait_full),
-      .outstanding(b_outstanding)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bc_req       (bc_req),
+      .bc_take      (bc_take),
+      .enable       (link_up && !abort && !dll_reset),
+      .pol          (pol),
+      .episode      (episode),
+      .rewind       (abort && !dll_reset),
+      .episode_start(nack_act),
+      .drop_open    (mask_change),
+      .flush        (dll_reset),
+      .ack_rx       (ack_rx),
+      .sent_valid   (sbf_taken),
+      .sent_seq     (sbf_seq),
+      .bw_words     (bw_words),
+      .bw_count     (bw_count),
+      .bw_phase     (bw_phase),
+      .bw_pop       (bw_pop),
+      .last_taken   (b_last_taken),
+      .busy         (b_busy),
+      .wait_full    (b_wait_full),
+      .outstanding  (b_outstanding)
   );
 
 `ifndef SYNTHESIS
@@ -252,6 +280,10 @@ module sdl_rtx
   a_grant_vc :
   assert property (@(posedge clk) disable iff (!rst_n) grant_take |-> 32'(grant.vc) < NV)
   else $error("sdl_rtx: grant for a VC outside the build");
+
+  a_one_sbf_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) sbf_count <= 2'd1)
+  else $error("sdl_rtx: two broadcast start words in one beat");
 
   a_one_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant_take && fct_take))

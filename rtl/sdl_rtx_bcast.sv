@@ -21,10 +21,15 @@ module sdl_rtx_bcast
     input logic episode,
 
     // retry control
-    input logic     rewind,     // refetch every unacknowledged frame
-    input logic     drop_open,  // with rewind: also drop a frame already started
-    input logic     flush,      // data link reset
+    input logic     rewind,         // refetch every unacknowledged frame
+    input logic     episode_start,  // with rewind: NACK of the other polarity
+    input logic     drop_open,      // with rewind: also drop a frame already started
+    input logic     flush,          // data link reset
     input sdl_ack_t ack_rx,
+
+    // SBF taken by the multi-lane layer
+    input logic             sent_valid,
+    input logic [SEQ_W-1:0] sent_seq,
 
     // word stream to the scheduler
     output sdl_word_t [      DP-1:0] bw_words,
@@ -69,6 +74,8 @@ module sdl_rtx_bcast
 
   // RETRY BUFFER
   logic [B_WINDOW-1:0] waited;  // accepted during a retry episode, or sent before a rewind
+  logic [B_WINDOW-1:0] sent;  // SBF has gone out at least once
+  logic [B_WINDOW-1:0] sent_now;
   logic                read_en;
   logic [ ENTRY_W-1:0] read_data;
   logic                read_pending;
@@ -139,6 +146,15 @@ module sdl_rtx_bcast
   // A broadcast taken in this cycle already counts, so no idle frame starts ahead of it.
   assign busy = bc_take || fetch_seq != next_seq || read_pending || queue_count != '0;
 
+  // A copy of an acknowledged broadcast can still leave the output stage, so only numbers
+  // inside the window are marked.
+  always_comb begin
+    sent_now = sent;
+    if (sent_valid && (sent_seq - acked - SEQ_W'(1)) < outstanding) begin
+      sent_now[sent_seq[IDX_W-1:0]] = 1'b1;
+    end
+  end
+
   // An ACK can overtake the refetch after a rewind. Frames it covers are not built again.
   logic fetch_behind;
   assign fetch_behind = fetch_seq - acked - SEQ_W'(1) < acked_next - acked;
@@ -150,6 +166,7 @@ module sdl_rtx_bcast
       acked <= SEQ_LAST_INIT;
       fetch_seq <= '0;
       waited <= '0;
+      sent <= '0;
       read_pending <= 1'b0;
       read_seq <= '0;
       queue_wr <= '0;
@@ -159,26 +176,30 @@ module sdl_rtx_bcast
       acked <= SEQ_LAST_INIT;
       fetch_seq <= '0;
       waited <= '0;
+      sent <= '0;
       read_pending <= 1'b0;
       queue_wr <= '0;
       queue_rd <= '0;
     end else begin
       acked <= acked_next;
+      sent  <= sent_now;
 
       // accept
       if (bc_take) begin
         next_seq <= next_seq + SEQ_W'(1);
         waited[next_seq[IDX_W-1:0]] <= episode;
+        sent[next_seq[IDX_W-1:0]] <= 1'b0;
       end
 
       // consume
       queue_rd <= queue_rd + BQ_PTR_W'(bw_pop);
 
       if (rewind) begin
-        // Every frame still in the window is resent, so all of them go out delayed.
+        // After a NACK every frame in the window is either resent or waits for the episode,
+        // so all of them go out delayed. A mask change alone delays only those already sent.
         fetch_seq <= acked_next + SEQ_W'(1);
         read_pending <= 1'b0;
-        waited <= '1;
+        waited <= episode_start ? '1 : waited | sent_now;
         if (drop_open) begin
           queue_wr <= '0;
           queue_rd <= '0;
@@ -235,6 +256,12 @@ module sdl_rtx_bcast
   a_push_whole :
   assert property (@(posedge clk) disable iff (!rst_n) queue_wr[1:0] == 2'd0)
   else $error("sdl_rtx_bcast: frame queue write pointer off a frame boundary");
+
+  // A broadcast that has already gone out is built again only with the delayed flag.
+  a_resend_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_pending && !rewind && !flush && sent[read_idx] |-> sbf.delayed)
+  else $error("sdl_rtx_bcast: broadcast sent again without the delayed flag");
 
   // A frame is built only from an entry inside the window.
   a_fetch_in_window :

@@ -311,16 +311,25 @@ module sdl_rtx_frame
   end
 
   // FULL CONDITION
+  logic main_idle;
+  logic idle_unacked;
+  logic space_wait;
+
+  assign main_idle = (cur.phase == PH_NONE || cur.kind == FK_SIF) && !align_pending && !rs_active
+      && !fct_req.valid && !grant.valid;
+
   // FULL also goes out while we idle with frames unacknowledged, so a lost trailing ACK is
   // answered again and the frames are released.
-  logic idle_unacked;
-  assign idle_unacked = (cur.phase == PH_NONE || cur.kind == FK_SIF) && !align_pending
-      && !rs_active && !fct_req.valid && !grant.valid && !b_busy
-      && (d_outstanding != '0 || b_outstanding != '0);
+  assign idle_unacked = main_idle && !b_busy && (d_outstanding != '0 || b_outstanding != '0);
+
+  // sdl_mac shortens a grant to the free space and offers none when nothing is free, so VC
+  // data that waits for space shows here only as an idle main stream with little space left.
+  // Broadcasts may still be going out then, and they bring no ACK for space D.
+  assign space_wait = main_idle && (32'(free_entries) << DP_SHIFT) < MAX_FRAME_WORDS
+      && d_outstanding != '0;
 
   assign full_cond = (grant.valid && (d_full || !grant_fits)) || (fct_req.valid && d_full)
-      || b_wait_full || idle_unacked
-      || ((32'(free_entries) << DP_SHIFT) < MAX_FRAME_WORDS && d_outstanding != '0);
+      || b_wait_full || idle_unacked || space_wait;
 
   // No broadcast frame starts inside an FCT or idle frame.
   assign bcast_nest_ok = !(cur.phase == PH_END && (cur.kind == FK_SIF || cur.kind == FK_FCT));

@@ -436,6 +436,99 @@
     finish();
   endtask
 
+  // Link outages without a peer reset. Each receiver counts one error and starts one episode,
+  // and every frame that was unacknowledged at the outage is sent again.
+  task automatic case_link_restart();
+    int unsigned before_a;
+    int unsigned before_b;
+    endless_traffic();
+    knobs_a.bc_pct = 8'd20;
+    knobs_b.bc_pct = 8'd20;
+    chan_knobs_ab.delay = 16'd16;
+    chan_knobs_ba.delay = 16'd16;
+    start();
+    for (int i = 0; i < 3; i++) begin
+      wait_cycles(1500 + 500 * i);
+      before_a = episodes_rrx_a;
+      before_b = episodes_rrx_b;
+      link_event(1'b0);
+      wait_cycles(100 + 40 * i);
+      link_restart_event();
+      wait_cycles(settle_cycles());
+      if (episodes_rrx_a != before_a + 1 || episodes_rrx_b != before_b + 1)
+        tb_error($sformatf(
+                 "outage %0d: %0d episodes at A and %0d at B, expected one each",
+                 i,
+                 episodes_rrx_a - before_a,
+                 episodes_rrx_b - before_b
+                 ));
+      expected_a++;
+      expected_b++;
+    end
+    stop_sources();
+    finish();
+  endtask
+
+  // Maximum frames both ways with no backpressure. Every beat taken is full on both transmit
+  // streams, and the far end delivers the words as fast as their frames are sent.
+  function automatic int unsigned words_left();
+    int unsigned least;
+    least = 32'hFFFF_FFFF;
+    for (int v = 0; v < int'(NV); v++) begin
+      if (32'(knobs_a.words[v]) - committed_a[v] < least) least = 32'(knobs_a.words[v]) - committed_a[v];
+      if (32'(knobs_b.words[v]) - committed_b[v] < least) least = 32'(knobs_b.words[v]) - committed_b[v];
+    end
+    return least;
+  endfunction
+
+  task automatic case_line_rate();
+    int unsigned lag_start;
+    int unsigned lag_end;
+    for (int v = 0; v < int'(NV); v++) begin
+      knobs_a.words[v] = LARGE ? 16'd3000 : 16'd6000;
+      knobs_b.words[v] = LARGE ? 16'd3000 : 16'd6000;
+    end
+    knobs_a.bc_count = '0;
+    knobs_b.bc_count = '0;
+    knobs_a.source_pct = 8'd100;
+    knobs_b.source_pct = 8'd100;
+    knobs_a.grant_pct = 8'd100;
+    knobs_b.grant_pct = 8'd100;
+    knobs_a.fct_pct = 8'd100;
+    knobs_b.fct_pct = 8'd100;
+    knobs_a.len_random = 1'b0;
+    knobs_b.len_random = 1'b0;
+    chan_knobs_ab.ready_pct = 8'd100;
+    chan_knobs_ba.ready_pct = 8'd100;
+    chan_knobs_ab.throttle_pct = '0;
+    chan_knobs_ba.throttle_pct = '0;
+    chan_knobs_ab.idle_pct = '0;
+    chan_knobs_ba.idle_pct = '0;
+    chan_knobs_ab.delay = 16'd4;
+    chan_knobs_ba.delay = 16'd4;
+    start();
+    wait_cycles(300);
+    rate_clear <= 1'b1;
+    @(posedge clk);
+    rate_clear <= 1'b0;
+    measure_rate <= 1'b1;
+    lag_start = total(committed_a) - total(delivered_ab);
+    while (words_left() > 3 * MAX_FRAME_WORDS) @(posedge clk);
+    lag_end = total(committed_a) - total(delivered_ab);
+    measure_rate <= 1'b0;
+    @(posedge clk);
+    $display(
+        "  line rate: %0d cycles, %0d and %0d words sent (%0d%% and %0d%% of the beats), %0d and %0d beats with an empty slot, delivery lag %0d to %0d words",
+        rate_cycles, words_a, words_b, 100 * words_a / (DP * rate_cycles),
+        100 * words_b / (DP * rate_cycles), bubbles_a, bubbles_b, lag_start, lag_end);
+    if (rate_cycles < 1000) tb_error($sformatf("measured only %0d cycles", rate_cycles));
+    if (bubbles_a != 0 || bubbles_b != 0)
+      tb_error($sformatf("beats with an empty slot: %0d at A and %0d at B", bubbles_a, bubbles_b));
+    if (lag_end > lag_start + 2 * MAX_FRAME_WORDS)
+      tb_error($sformatf("delivery fell behind from %0d to %0d words", lag_start, lag_end));
+    finish();
+  endtask
+
   task automatic run_case(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -458,6 +551,8 @@
       "dll_reset": case_dll_reset();
       "retry_timing": case_retry_timing();
       "lost_frame": case_lost_frame();
+      "line_rate": case_line_rate();
+      "link_restart": case_link_restart();
       default: found = 1'b0;
     endcase
   endtask

@@ -12,6 +12,7 @@ module tb_dll_end
     input end_knobs_t knobs,
     input logic link_up,
     input logic dll_reset,
+    input logic link_restart,
     input logic mask_change,
 
     output sdl_word_t [DP-1:0] tx_words,
@@ -110,7 +111,7 @@ module tb_dll_end
       .rx_err(rx_err),
       .link_up(link_up),
       .dll_reset(dll_reset),
-      .link_restart(1'b0),
+      .link_restart(link_restart),
       .frame_accepted(frame_accepted),
       .ack_rx(ack_rx),
       .nack_rx(nack_rx),

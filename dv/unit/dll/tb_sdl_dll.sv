@@ -11,7 +11,7 @@ module tb_sdl_dll;
   localparam int unsigned NV = CFG.num_vcs;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned FAULT_WAIT_CYCLES = 30_000;
-  localparam int unsigned NACK_BUDGET = 2;  // error word at sdl_rrx to NACK on tx_words
+  localparam int unsigned NACK_BUDGET = 3;  // error word at sdl_rrx to NACK on tx_words
   localparam int unsigned RESEND_BUDGET = 3;  // nack_rx at sdl_rtx to the resend on tx_words
 
   // CLOCK, RESET AND LINK
@@ -20,6 +20,7 @@ module tb_sdl_dll;
   logic [31:0] cycle = '0;
   logic link_up = 1'b0;
   logic dll_reset = 1'b0;
+  logic link_restart = 1'b0;
   logic mask_change_a = 1'b0;
   logic mask_change_b = 1'b0;
 
@@ -97,6 +98,7 @@ module tb_sdl_dll;
       .knobs(knobs_a),
       .link_up(link_up),
       .dll_reset(dll_reset),
+      .link_restart(link_restart),
       .mask_change(mask_change_a),
       .tx_words(tx_words_a),
       .tx_valid(tx_valid_a),
@@ -133,6 +135,7 @@ module tb_sdl_dll;
       .knobs(knobs_b),
       .link_up(link_up),
       .dll_reset(dll_reset),
+      .link_restart(link_restart),
       .mask_change(mask_change_b),
       .tx_words(tx_words_b),
       .tx_valid(tx_valid_b),
@@ -353,6 +356,70 @@ module tb_sdl_dll;
     end
   end
 
+  // DELAYED FLAG
+  int unsigned bc_first_a;
+  int unsigned bc_first_b;
+  int unsigned bc_resent_a;
+  int unsigned bc_resent_b;
+
+  tb_dll_bc_check #(
+      .CFG(CFG),
+      .END_ID(0)
+  ) bc_check_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dll_reset(dll_reset),
+      .bc_take(bc_take_a),
+      .episodes(episodes_rtx_a),
+      .tx_words(tx_words_a),
+      .tx_valid(tx_valid_a),
+      .tx_ready(tx_ready_a),
+      .first_copies(bc_first_a),
+      .resent_copies(bc_resent_a)
+  );
+
+  tb_dll_bc_check #(
+      .CFG(CFG),
+      .END_ID(1)
+  ) bc_check_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dll_reset(dll_reset),
+      .bc_take(bc_take_b),
+      .episodes(episodes_rtx_b),
+      .tx_words(tx_words_b),
+      .tx_valid(tx_valid_b),
+      .tx_ready(tx_ready_b),
+      .first_copies(bc_first_b),
+      .resent_copies(bc_resent_b)
+  );
+
+  // LINE RATE
+  // Beats taken with fewer than DP words, counted only while measure_rate is set.
+  logic measure_rate = 1'b0;
+  logic rate_clear = 1'b0;
+  int unsigned rate_cycles;
+  int unsigned bubbles_a;
+  int unsigned bubbles_b;
+  int unsigned words_a;
+  int unsigned words_b;
+
+  always @(posedge clk) begin
+    if (rate_clear) begin
+      rate_cycles <= 0;
+      bubbles_a <= 0;
+      bubbles_b <= 0;
+      words_a <= 0;
+      words_b <= 0;
+    end else if (measure_rate) begin
+      rate_cycles <= rate_cycles + 1;
+      if (tx_ready_a && tx_valid_a != '1) bubbles_a <= bubbles_a + 1;
+      if (tx_ready_b && tx_valid_b != '1) bubbles_b <= bubbles_b + 1;
+      if (tx_ready_a) words_a <= words_a + $countones(tx_valid_a);
+      if (tx_ready_b) words_b <= words_b + $countones(tx_valid_b);
+    end
+  end
+
   // EVENT TRACE
   always @(posedge clk) begin
     if (rst_n && $test$plusargs("TRACE")) begin
@@ -564,6 +631,18 @@ module tb_sdl_dll;
     dll_reset <= 1'b0;
   endtask
 
+  // The link comes back without a peer reset, as after a cable outage.
+  task automatic link_restart_event();
+    link_up <= 1'b1;
+    mask_change_a <= 1'b1;
+    mask_change_b <= 1'b1;
+    link_restart <= 1'b1;
+    @(posedge clk);
+    mask_change_a <= 1'b0;
+    mask_change_b <= 1'b0;
+    link_restart <= 1'b0;
+  endtask
+
   task automatic stop_sources();
     knobs_a.words = '0;
     knobs_b.words = '0;
@@ -727,6 +806,10 @@ module tb_sdl_dll;
         "  %s: %0d cycles, frames %0d and %0d, episodes A %0d B %0d, lost words %0d and %0d, lost broadcasts %0d and %0d",
         case_name, cycle - case_start, frames_started_a, frames_started_b, episodes_rrx_a,
         episodes_rrx_b, lost_words_ab, lost_words_ba, lost_bc_ab, lost_bc_ba);
+    $display(
+        "  control words: FULL %0d and %0d, NACK %0d and %0d; broadcast copies first %0d and %0d, resent %0d and %0d",
+        full_words_ab, full_words_ba, nack_words_ab, nack_words_ba, bc_first_a, bc_first_b,
+        bc_resent_a, bc_resent_b);
     if (resend_time.count != 0 || nack_time.count != 0)
       $display(
           "  timing: nack_rx to ALIGN on tx_words %0d samples, %0d to %0d cycles (budget %0d); error word at rrx to NACK on tx_words %0d samples, %0d to %0d cycles (budget %0d)",
