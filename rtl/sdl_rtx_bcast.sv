@@ -162,24 +162,15 @@ module sdl_rtx_bcast
   // SEQUENTIAL
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_seq <= '0;
+      {next_seq, fetch_seq, read_seq} <= '0;
       acked <= SEQ_LAST_INIT;
-      fetch_seq <= '0;
-      waited <= '0;
-      sent <= '0;
-      read_pending <= 1'b0;
-      read_seq <= '0;
-      queue_wr <= '0;
-      queue_rd <= '0;
+      {waited, sent, read_pending} <= '0;
+      {queue_wr, queue_rd} <= '0;
     end else if (flush) begin
-      next_seq <= '0;
+      {next_seq, fetch_seq} <= '0;
       acked <= SEQ_LAST_INIT;
-      fetch_seq <= '0;
-      waited <= '0;
-      sent <= '0;
-      read_pending <= 1'b0;
-      queue_wr <= '0;
-      queue_rd <= '0;
+      {waited, sent, read_pending} <= '0;
+      {queue_wr, queue_rd} <= '0;
     end else begin
       acked <= acked_next;
       sent  <= sent_now;
