@@ -13,21 +13,24 @@ module sdl_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata
 );
 
-`ifdef SYNTHESIS
-  // MACRO MAPPING
-  // Arrays over MAX_FLOP_BITS are tiled from the platform's register file macros, choosing
-  // the tiling with the least placed area including the 2 um halo on every side. The macro
-  // output is valid only in the cycle after a read. The macros do not specify a read of the
-  // address written in the same cycle, so a caller mapped here must not rely on old data.
+  // MACRO CHOICE
+  // The tiling with the least placed area, 2 um halo on every side included, is chosen from
+  // the platform's register file macros. It replaces flip-flops when it is smaller than the
+  // array would be in flip-flops at 0.8 um2 per bit, which is what the flip-flop holding
+  // buffer of sdl_rrx took with its write steering and read multiplexer. Arrays over
+  // MAX_FLOP_BITS always map, because the flow refuses them as flip-flops.
   localparam int unsigned MAX_FLOP_BITS = 4096;
+  localparam longint unsigned FLOP_NM2_PER_BIT = 800_000;
   localparam int unsigned NUM_MACROS = 3;
-  localparam int unsigned HALO_NM = 2000;
+  localparam longint unsigned HALO_NM = 2000;
+  localparam longint unsigned DEPTH_L = 64'(DEPTH);
+  localparam longint unsigned WIDTH_L = 64'(WIDTH);
 
   typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned size_x_nm;
-    int unsigned size_y_nm;
+    longint unsigned depth;
+    longint unsigned width;
+    longint unsigned size_x_nm;
+    longint unsigned size_y_nm;
   } macro_t;
 
   localparam macro_t MACROS[NUM_MACROS] = '{
@@ -36,28 +39,32 @@ module sdl_ram_1r1w #(
       '{128, 64, 8360, 33600}  // fakeregfile_128x64
   };
 
+  function automatic longint unsigned tiling_cost(input macro_t macro);
+    return ((DEPTH_L + macro.depth - 1) / macro.depth) * ((WIDTH_L + macro.width - 1) / macro.width)
+         * (macro.size_x_nm + 2 * HALO_NM) * (macro.size_y_nm + 2 * HALO_NM);
+  endfunction
+
   function automatic int unsigned pick_macro();
     longint unsigned best_cost = '1;
     int unsigned best = 0;
     for (int unsigned m = 0; m < NUM_MACROS; m++) begin
-      longint unsigned tiles;
-      longint unsigned cost;
-      tiles = longint'((DEPTH + MACROS[m].depth - 1) / MACROS[m].depth)
-            * longint'((WIDTH + MACROS[m].width - 1) / MACROS[m].width);
-      cost  = tiles * longint'(MACROS[m].size_x_nm + 2 * HALO_NM)
-            * longint'(MACROS[m].size_y_nm + 2 * HALO_NM);
-      if (cost < best_cost) begin
-        best_cost = cost;
+      if (tiling_cost(MACROS[m]) < best_cost) begin
+        best_cost = tiling_cost(MACROS[m]);
         best = m;
       end
     end
     return best;
   endfunction
 
-  if (DEPTH * WIDTH > MAX_FLOP_BITS) begin : g_macro
-    localparam int unsigned MACRO = pick_macro();
-    localparam int unsigned TILE_DEPTH = MACROS[MACRO].depth;
-    localparam int unsigned TILE_WIDTH = MACROS[MACRO].width;
+  localparam int unsigned MACRO = pick_macro();
+  localparam bit MAPPED = (DEPTH * WIDTH > MAX_FLOP_BITS) || (tiling_cost(
+      MACROS[MACRO]
+  ) < DEPTH_L * WIDTH_L * FLOP_NM2_PER_BIT);
+
+`ifdef SYNTHESIS
+  if (MAPPED) begin : g_macro
+    localparam int unsigned TILE_DEPTH = 32'(MACROS[MACRO].depth);
+    localparam int unsigned TILE_WIDTH = 32'(MACROS[MACRO].width);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -67,9 +74,12 @@ module sdl_ram_1r1w #(
     logic [TILE_ADDR_W-1:0] tile_raddr;
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row;
-    logic [ROW_W-1:0] read_row_q;  // row of the last read, selects rdata
+    logic [ROW_W-1:0] read_row_q;  // row of the last read
     logic [COLS*TILE_WIDTH-1:0] tile_wdata;
     logic [ROWS-1:0][COLS*TILE_WIDTH-1:0] tile_rdata;
+    logic [WIDTH-1:0] macro_rdata;
+    logic read_q;  // a read was issued in the previous cycle
+    logic [WIDTH-1:0] held_q;  // data of the last read
 
     // ADDRESS SPLIT
     if (ROWS > 1) begin : g_rows
@@ -86,13 +96,23 @@ module sdl_ram_1r1w #(
 
     assign tile_wdata = (COLS * TILE_WIDTH)'(wdata);
 
+    // READ DATA HOLD
+    // The macro output is taken only in the cycle after a read and is held here after that,
+    // so the output behaves like the flip-flop model and callers may keep the head word in
+    // it. read_q has no reset because it follows re, which is defined from the first clock
+    // of reset on.
     always_ff @(posedge clk) begin
+      read_q <= re;
       if (re) begin
         read_row_q <= read_row;
       end
+      if (read_q) begin
+        held_q <= macro_rdata;
+      end
     end
 
-    assign rdata = tile_rdata[read_row_q][WIDTH-1:0];
+    assign macro_rdata = tile_rdata[read_row_q][WIDTH-1:0];
+    assign rdata = read_q ? macro_rdata : held_q;
 
     // TILES
     for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -164,8 +184,7 @@ module sdl_ram_1r1w #(
   end
 `else
   // BEHAVIORAL MODEL
-  // Small instances stay flip-flops; large ones map to fakeregfile macros. A read of the
-  // address written in the same cycle returns the old data.
+  // A read of the address written in the same cycle returns the old data.
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
@@ -183,6 +202,7 @@ module sdl_ram_1r1w #(
 `endif
 
 `ifndef SYNTHESIS
+  // ASSERTIONS
   // Only a depth that is not a power of two can be overrun.
   if (DEPTH != 2 ** ADDR_W) begin : g_range
     a_waddr_range :
@@ -192,6 +212,14 @@ module sdl_ram_1r1w #(
     a_raddr_range :
     assert property (@(posedge clk) re |-> 32'(raddr) < DEPTH)
     else $error("sdl_ram_1r1w: read address out of range");
+  end
+
+  // The register file macros leave a read of the address being written undefined, so an
+  // array that maps to them must never do one.
+  if (MAPPED) begin : g_mapped
+    a_no_read_during_write :
+    assert property (@(posedge clk) we && re |-> waddr != raddr)
+    else $error("sdl_ram_1r1w: read of the address being written, undefined in the macro");
   end
 `endif
 

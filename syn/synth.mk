@@ -3,7 +3,7 @@ SYN_CORES ?= 2
 SYN_BUILDS := large small
 OPENROAD  ?= openroad
 
-.PHONY: synth $(addprefix synth-,$(SYN_BUILDS))
+.PHONY: synth $(addprefix synth-,$(SYN_BUILDS)) synth-units $(addprefix synth-units-,$(SYN_BUILDS))
 
 synth: $(addprefix synth-,$(SYN_BUILDS))
 	@echo "build   std cells   std cell area um2   macros   macro area um2   worst setup slack ps"
@@ -36,3 +36,27 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%:
 	@test "$$(grep -c '^slack rx_clk_' $(SYN_DIR)/$*/summary.txt)" -ge 1 \
 	  || (echo "synth-$*: no receive clock slack"; exit 1)
 	@cat $(SYN_DIR)/$*/summary.txt
+
+# UNIT BREAKDOWN
+# The flow's synthesis again, with the units and their children kept as modules. It runs in
+# its own work folder and does not touch the figures of synth.
+synth-units: synth-units-large
+
+$(addprefix synth-units-,$(SYN_BUILDS)): synth-units-%:
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
+	@mkdir -p $(SYN_DIR)/$*-units
+	cd $(SYN_DIR)/$*-units && MAKEFLAGS= TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BUILD=$* WORK_HOME=$(SYN_DIR)/$*-units \
+	  NUM_CORES=$(SYN_CORES) do-yosys-canonicalize > $(SYN_DIR)/$*-units/flow.log 2>&1 \
+	  || (tail -30 $(SYN_DIR)/$*-units/flow.log; exit 1)
+	rm -f $(SYN_DIR)/$*-units/units.json
+	cd $(SYN_DIR)/$*-units && MAKEFLAGS= TMPDIR=/tmp SDL_UNITS_JSON=$(SYN_DIR)/$*-units/units.json \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BUILD=$* WORK_HOME=$(SYN_DIR)/$*-units \
+	  NUM_CORES=$(SYN_CORES) RUN_YOSYS_ARGS="-c $(CURDIR)/syn/units.tcl" run-yosys \
+	  >> $(SYN_DIR)/$*-units/flow.log 2>&1 || (tail -30 $(SYN_DIR)/$*-units/flow.log; exit 1)
+	cd $(SYN_DIR)/$*-units && MAKEFLAGS= $(MAKE) -s -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BUILD=$* WORK_HOME=$(SYN_DIR)/$*-units \
+	  print-LIB_FILES | sed -n 's/^LIB_FILES: //p' > $(SYN_DIR)/$*-units/libs.txt
+	python3 syn/units.py $(SYN_DIR)/$*-units/units.json $(SYN_DIR)/$*-units/units.txt \
+	  $$(cat $(SYN_DIR)/$*-units/libs.txt)
