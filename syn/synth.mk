@@ -3,7 +3,8 @@ SYN_CORES ?= 2
 SYN_BUILDS := large small
 OPENROAD  ?= openroad
 
-.PHONY: synth $(addprefix synth-,$(SYN_BUILDS)) synth-units $(addprefix synth-units-,$(SYN_BUILDS))
+.PHONY: synth $(addprefix synth-,$(SYN_BUILDS)) synth-units $(addprefix synth-units-,$(SYN_BUILDS)) \
+        synth-ram-check
 
 synth: $(addprefix synth-,$(SYN_BUILDS))
 	@echo "build   std cells   std cell area um2   macros   macro area um2   worst setup slack ps"
@@ -60,3 +61,20 @@ $(addprefix synth-units-,$(SYN_BUILDS)): synth-units-%:
 	  print-LIB_FILES | sed -n 's/^LIB_FILES: //p' > $(SYN_DIR)/$*-units/libs.txt
 	python3 syn/units.py $(SYN_DIR)/$*-units/units.json $(SYN_DIR)/$*-units/units.txt \
 	  $$(cat $(SYN_DIR)/$*-units/libs.txt)
+
+# MAPPED WRAPPER CHECK
+# The RAM wrappers as synthesis maps them, on simulation models of the macros, against a
+# reference array.
+RAM_CHECK_DIR = $(abspath $(BUILD))/ram_check
+
+synth-ram-check:
+	@mkdir -p $(RAM_CHECK_DIR)
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -DSYNTHESIS \
+	  --x-initial unique --x-assign unique -j $(JOBS) -Mdir $(RAM_CHECK_DIR) \
+	  rtl/sdl_ram_1rw.sv rtl/sdl_ram_1r1w.sv syn/sim/macro_models.sv syn/sim/tb_ram_wrappers.sv \
+	  --top-module tb_ram_wrappers > $(RAM_CHECK_DIR)/build.log 2>&1 \
+	  || (tail -20 $(RAM_CHECK_DIR)/build.log; exit 1)
+	@python3 syn/sim/macro_models_gen.py | diff -q - syn/sim/macro_models.sv \
+	  || (echo "syn/sim/macro_models.sv does not match its generator"; exit 1)
+	$(RAM_CHECK_DIR)/Vtb_ram_wrappers +verilator+rand+reset+2 | tee $(RAM_CHECK_DIR)/run.log
+	@grep -q "^PASS ram_wrappers" $(RAM_CHECK_DIR)/run.log
