@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Cells, flip-flops and area per unit instance from the Yosys statistics of syn/units.tcl."""
-
 import argparse
 import gzip
 import json

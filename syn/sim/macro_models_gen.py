@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Writes macro_models.sv, simulation models of the ASAP7 memory macros that the RAM wrappers use."""
-
 import sys
 
 ONE_PORT = [
