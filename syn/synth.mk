@@ -3,7 +3,8 @@ SYN_CORES ?= 2
 SYN_BUILDS := large small
 OPENROAD  ?= openroad
 
-.PHONY: synth $(addprefix synth-,$(SYN_BUILDS))
+.PHONY: synth $(addprefix synth-,$(SYN_BUILDS)) synth-units $(addprefix synth-units-,$(SYN_BUILDS)) \
+        synth-ram-check
 
 synth: $(addprefix synth-,$(SYN_BUILDS))
 	@echo "build   std cells   std cell area um2   macros   macro area um2   worst setup slack ps"
@@ -36,3 +37,44 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%:
 	@test "$$(grep -c '^slack rx_clk_' $(SYN_DIR)/$*/summary.txt)" -ge 1 \
 	  || (echo "synth-$*: no receive clock slack"; exit 1)
 	@cat $(SYN_DIR)/$*/summary.txt
+
+# UNIT BREAKDOWN
+# The flow's synthesis again, with the units and their children kept as modules. It runs in
+# its own work folder and does not touch the figures of synth.
+synth-units: synth-units-large
+
+$(addprefix synth-units-,$(SYN_BUILDS)): synth-units-%:
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
+	@mkdir -p $(SYN_DIR)/$*-units
+	cd $(SYN_DIR)/$*-units && MAKEFLAGS= TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BUILD=$* WORK_HOME=$(SYN_DIR)/$*-units \
+	  NUM_CORES=$(SYN_CORES) do-yosys-canonicalize > $(SYN_DIR)/$*-units/flow.log 2>&1 \
+	  || (tail -30 $(SYN_DIR)/$*-units/flow.log; exit 1)
+	rm -f $(SYN_DIR)/$*-units/units.json
+	cd $(SYN_DIR)/$*-units && MAKEFLAGS= TMPDIR=/tmp SDL_UNITS_JSON=$(SYN_DIR)/$*-units/units.json \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BUILD=$* WORK_HOME=$(SYN_DIR)/$*-units \
+	  NUM_CORES=$(SYN_CORES) RUN_YOSYS_ARGS="-c $(CURDIR)/syn/units.tcl" run-yosys \
+	  >> $(SYN_DIR)/$*-units/flow.log 2>&1 || (tail -30 $(SYN_DIR)/$*-units/flow.log; exit 1)
+	cd $(SYN_DIR)/$*-units && MAKEFLAGS= $(MAKE) -s -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BUILD=$* WORK_HOME=$(SYN_DIR)/$*-units \
+	  print-LIB_FILES | sed -n 's/^LIB_FILES: //p' > $(SYN_DIR)/$*-units/libs.txt
+	python3 syn/units.py $(SYN_DIR)/$*-units/units.json $(SYN_DIR)/$*-units/units.txt \
+	  $$(cat $(SYN_DIR)/$*-units/libs.txt)
+
+# MAPPED WRAPPER CHECK
+# The RAM wrappers as synthesis maps them, on simulation models of the macros, against a
+# reference array.
+RAM_CHECK_DIR = $(abspath $(BUILD))/ram_check
+
+synth-ram-check:
+	@mkdir -p $(RAM_CHECK_DIR)
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -DSYNTHESIS \
+	  --x-initial unique --x-assign unique -j $(JOBS) -Mdir $(RAM_CHECK_DIR) \
+	  rtl/sdl_ram_1rw.sv rtl/sdl_ram_1r1w.sv syn/sim/macro_models.sv syn/sim/tb_ram_wrappers.sv \
+	  --top-module tb_ram_wrappers > $(RAM_CHECK_DIR)/build.log 2>&1 \
+	  || (tail -20 $(RAM_CHECK_DIR)/build.log; exit 1)
+	@python3 syn/sim/macro_models_gen.py | diff -q - syn/sim/macro_models.sv \
+	  || (echo "syn/sim/macro_models.sv does not match its generator"; exit 1)
+	$(RAM_CHECK_DIR)/Vtb_ram_wrappers +verilator+rand+reset+2 | tee $(RAM_CHECK_DIR)/run.log
+	@grep -q "^PASS ram_wrappers" $(RAM_CHECK_DIR)/run.log
