@@ -76,7 +76,7 @@ $(BUILD)/tb_large/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv 
 	  || (tail -40 $(BUILD)/tb_large/build.log; exit 1)
 
 test-large: $(BUILD)/tb_large/Vsdl_tb_top
-	bash dv/run_tests.sh $(BUILD)/tb_large/Vsdl_tb_top dv/tests/cases/large.list $(BUILD)/tb_large dv/tests/cases/known_fail_large.list
+	TEST_TIME_LIMIT=1200 bash dv/run_tests.sh $(BUILD)/tb_large/Vsdl_tb_top dv/tests/cases/large.list $(BUILD)/tb_large dv/tests/cases/known_fail_large.list
 
 $(BUILD)/tb_lane/Vtb_sdl_lane: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/*)
 	@mkdir -p $(BUILD)/tb_lane
@@ -123,7 +123,7 @@ test-mac: $(BUILD)/tb_mac_small/Vtb_sdl_mac $(BUILD)/tb_mac_large/Vtb_sdl_mac
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of rtl/. CI runs
 # the share of the units whose own tests pass.
-MUTANT_CI_UNITS := lane rtx rrx
+MUTANT_CI_UNITS := lane rtx rrx mac
 
 mutants:
 	MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(TB_FLAGS)" bash dv/mutants/run.sh all

@@ -6,9 +6,8 @@ the requirements and the plan. They worked concrete cases through it and reporte
 faults they could show. A second reading of the plan against the requirements added
 cases R2-1 to R2-5. The plan was fixed in each case as the table says.
 
-The last column names the test or run that covers each case. Where it says "not yet
-covered", no test exercises the case yet, and the case is also listed in
-:doc:`known_issues`.
+The last column names the test or run that covers each case. A covering test that fails
+is listed in :doc:`known_issues`.
 
 .. list-table::
    :header-rows: 1
@@ -26,14 +25,16 @@ covered", no test exercises the case yet, and the case is also listed in
      - requirement miss
      - ALIGN carries a CRC-8. Alignment and mask are taken only from a column in which
        every named lane has an ALIGN with a good CRC-8 and the same mask.
-     - not yet covered
+     - ``retry_control_words`` and ``retry_target`` (``make test-large``, ALIGN words on
+       one lane and on four), ``align_empty`` for a good ALIGN with an empty mask
    * - DR-2
      - The broadcast sink holds ready low. Broadcasts are accepted and acknowledged, the
        fifth finds the receive FIFO full and is dropped after the sender released it.
      - data loss
      - A broadcast is acknowledged only when it leaves the receive FIFO, which is as deep
        as the B window (4), so a slow sink holds back the far port.
-     - ``bc_stall`` (``make test-dll``) and ``broadcast`` (``make test-top``, sinks ready 3 % of the time)
+     - ``bc_stall`` (``make test-dll`` and ``make test-large``) and ``broadcast``
+       (``make test-top``, sinks ready 3 % of the time)
    * - DR-3
      - A lane dies in one direction in mid-frame. The far transmitter keeps the lane in
        its mask until it sees eight LOS words, the resend starts on the dead lane, and the
@@ -43,7 +44,9 @@ covered", no test exercises the case yet, and the case is also listed in
        arrives ahead of its NACK. A transmitter drops a lane that the far end's ALIGN mask
        no longer names. A mask change rewinds both sequence spaces to the oldest
        unacknowledged frame, keeping the polarity.
-     - not yet covered
+     - ``lane_loss`` (nine seeds: loss of signal, disconnect and receive reset in each
+       direction), ``degrade`` and ``reconnect`` seeds 17 and 20 to 26
+       (``make test-large``)
    * - DR-4
      - A broadcast is accepted as a maximum data frame starts and a NACK arrives near the
        frame's end. Sending up to 8 unacknowledged broadcasts first puts the broadcast on
@@ -51,7 +54,9 @@ covered", no test exercises the case yet, and the case is also listed in
      - requirement miss
      - Broadcast frames nest inside data frames between any two words, skipped by the
        data CRC and word count. The B window is 4.
-     - not yet covered
+     - ``bc_latency`` (``make test-large``), normal traffic and retries with the NACK late
+       in a maximum frame and four broadcasts unacknowledged; ``bc_latency_window`` fails
+       (:doc:`known_issues`)
    * - DR-5
      - A slot boundary falls just after another VC's maximum frame starts. That frame,
        ACKs inside it, a broadcast, eight FCTs and the regrant put the slot VC's SDF at
@@ -60,14 +65,16 @@ covered", no test exercises the case yet, and the case is also listed in
      - At the boundary a first transmission whose VC is not allowed in the new slot ends
        at once, its unsent words stay in the TX buffer and its unused credit is refunded.
        The MAC decides again at every slot change.
-     - not yet covered
+     - ``qos_slot_tick`` and ``qos_slot_timer`` (``make test-large``), boundaries at every
+       offset into a maximum frame with FCTs owed and a broadcast pending
    * - DR-6
      - A bit flip in the type character of a CC word keeps it from being removed, so the
        lane slips one word. Lanes realign only every 256 columns, so the resend arrives
        misaligned and a second episode follows.
      - requirement miss
      - Every resend starts with an ALIGN column, on which the receiver realigns.
-     - not yet covered
+     - ``retry_control_words`` and ``retry_target`` (``make test-large``), CC words on one
+       lane and on four
    * - DR-7
      - The retry budget was counted to the first byte of the resent frame, but a 64-word
        frame leaves the VC port in 32 beats. Counted to the last beat the plan gave round
@@ -76,7 +83,8 @@ covered", no test exercises the case yet, and the case is also listed in
      - The budget runs to the last beat. NACK within 3 cycles of the error word reaching
        ``sdl_rrx`` (2 to the verdict, 1 to insert), resend within 3 cycles of NACK
        arrival, B resends nested and limited to 4, giving round trip + 33 + 56.
-     - not yet covered
+     - ``retry_target`` (``make test-large``) end to end, and ``retry_timing``
+       (``make test-dll``) for the NACK and resend segments
    * - DR-8
      - Broadcasts arrive back to back. The second one's first word is written while the
        first still waits for its CRC and sequence verdict in a one-frame holding buffer,
@@ -84,7 +92,8 @@ covered", no test exercises the case yet, and the case is also listed in
      - data corruption
      - The broadcast holding buffer is a circular buffer with write, commit and read
        pointers, two frames plus slack.
-     - ``bc_burst`` and ``positions_bc`` (``make test-dll``)
+     - ``bc_burst`` and ``positions_bc`` (``make test-dll``), ``bc_back_to_back`` and
+       ``retry_bc_positions`` (``make test-large``)
    * - DR-9
      - After a reconnect with lost ACKs the retry buffer is nearly full. One frame is
        released and the next is fixed at 64 words with only 40 free, so it overwrites an
@@ -92,14 +101,15 @@ covered", no test exercises the case yet, and the case is also listed in
      - data corruption
      - A frame's length also takes the data retry buffer's free space into account, and
        FULL is sent when a waiting frame lacks space.
-     - not yet covered
+     - ``retry_full_reconnect`` (``make test-top``, ``make test-large``)
    * - DR-10
      - With 2 KiB of receive buffer per VC and a 100 m cable, credit returns about 480
        cycles after it is spent, so one VC alone reaches only about 11 Gb/s.
      - throughput limit
      - None, because the buffer size is a requirement. The specification states the
        single-VC limit, and the share test uses reservations each VC can reach.
-     - not yet covered
+     - ``throughput_100m`` and ``qos_single_100m`` (``make test-large``), figures in the
+       README
    * - DR-11
      - The bandwidth credit update for eight VCs takes about 3.3 ns in one stage, over
        the 3.2 ns period.
@@ -113,7 +123,8 @@ covered", no test exercises the case yet, and the case is also listed in
      - hang
      - The flag is cleared only when a frame from the far end has been accepted. At
        link-up both ends reset their data link layer whenever either flag is set.
-     - not yet covered
+     - ``dll_fresh`` (``make test-top``, ``make test-large``) and assertion
+       ``a_fresh_clears_on_accept`` in ``sdl_mlane_link``
    * - R2-2
      - One lane receives only error words (data stuck at zero, clock running). The bucket
        counts only an error after a good word, so it never overflows, the lane stays in
@@ -121,7 +132,8 @@ covered", no test exercises the case yet, and the case is also listed in
      - hang
      - The bucket also gains its increment for every eighth consecutive error word, so an
        unbroken run of errors overflows it and disconnects the lane.
-     - error bucket run in the ``sdl_lane`` unit testbench (``make test-lane``)
+     - stuck receiver in the ``sdl_lane`` unit testbench (``make test-lane``) and
+       ``stuck_lane`` (``make test-large``)
    * - R2-3
      - The broadcast sink is stalled with four accepted broadcasts queued when the far end
        resets. The far end may send four new ones, which find the FIFO full, and the old
@@ -129,7 +141,7 @@ covered", no test exercises the case yet, and the case is also listed in
      - data loss
      - On a peer reset the queued broadcasts are discarded and counted, except the one
        already offered at the port, which gets a fifth FIFO entry and sends no ACK.
-     - not yet covered
+     - ``bc_stall_peer_reset`` (``make test-top``, ``make test-large``)
    * - R2-4
      - A mask change aborts a data frame without END. The receiver still has the frame
        open, so the next start word is a framing error and a second episode follows, and a
@@ -137,7 +149,8 @@ covered", no test exercises the case yet, and the case is also listed in
      - requirement miss
      - ALIGN carries an abort flag under its CRC-8. A good ALIGN column with the flag
        makes the receiver discard an open frame without an error.
-     - ``mask_change`` and ``abort_lost`` (``make test-dll``); no top-level test yet
+     - ``mask_change`` and ``abort_lost`` (``make test-dll``), ``lane_rejoin`` (zero
+       episodes) and ``reconnect`` seeds 17 and 20 to 26 (``make test-large``)
    * - R2-5
      - A broadcast placed between SIF and its END is accepted before the idle frame is
        checked, so SIF's last B number is one behind, which is a sequence error on an
@@ -145,4 +158,6 @@ covered", no test exercises the case yet, and the case is also listed in
      - requirement miss
      - No broadcast is placed between SIF and its END. This delays a broadcast by one
        word at most.
-     - assertion ``a_no_bcast_in_sif`` in ``sdl_rtx``, active in every test, and ``positions_idle`` (``make test-dll``)
+     - assertion ``a_no_bcast_in_sif`` in ``sdl_rtx``, active in every test, ``clean`` and
+       ``positions_bc`` (``make test-dll``), and ``bc_idle`` (``make test-large``, zero
+       episodes)

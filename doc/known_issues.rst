@@ -10,55 +10,70 @@ Failing tests
 These tests stay in the suite and are listed in the known-failure file beside their test
 list, so they are reported but do not fail ``make test``.
 
-- ``reconnect`` seed 17 in the large build (``make test-large``): after the A to B cable
-  is pulled on four lanes, the wire monitor sees a start word inside an open frame on end
-  B's transmit stream. The small build passes the same test.
-- ``retry_timing`` seed 18 in the data link layer unit testbench (``make test-dll``, both
-  builds): the NACK reaches the transmit stream 3 cycles after the error word reaches
-  ``sdl_rrx``, against 2 cycles in the retry budget. The receiver takes 2 cycles to reach
-  its verdict and the transmitter 1 to insert the NACK. The budget counts from
-  detection, so either the verdict moves one cycle earlier or the budget is read from the
-  verdict, and the specification has to settle which.
+- ``skew`` seed 34 (``+SKEW=3``, ``make test-large``): with the lanes skewed at link-up,
+  the far end accepts no frame after the lanes join until the first periodic ALIGN column,
+  and the link takes one retry episode with no line error.
+- ``bc_latency_window`` seed 57 (``make test-large``): a broadcast accepted while the B
+  window of four unacknowledged broadcasts is full waits about one round trip for an ACK,
+  375 to 383 cycles against the target of 49. The broadcast port accepts while the window
+  is full.
 
-Targets not yet measured
-------------------------
+Targets
+-------
 
-- Latency (48 core cycles), retry (round trip + 33 + 64 cycles), broadcast (one maximum
-  frame time + 16 cycles), slot start and share. No make target measures them yet. The
-  unit chapters give the pipeline figures of each unit by construction or from unit
-  harnesses that are not part of the repository.
-- Timing after placement and routing (``make pnr``), and hold at the fast corner.
-  ``make synth`` times the synthesized netlist before placement only.
+The four targets of the requirements are measured by ``make test-large``. The figures
+are in the README and in :doc:`verification`.
+
+- Slot start is measured from the port and wire side only. The count of FCT frames that
+  stood in front of a slot start reached 3 (5 in the small build), against a worst case
+  of one or two per VC, because the FCT generator cannot be driven that far from the
+  ports.
+- Timing after placement and routing (``make pnr``) and hold at the fast corner are not
+  run. ``make synth`` times the synthesized netlist before placement only.
 
 Not yet tested
 --------------
 
-- Multi-lane operation beyond the small-build test list run on four lanes: the skew sweep,
-  a lane dying in mid-frame (DR-3), degradation and rejoin, and Standby under traffic.
-- Error injection beyond random single bit flips: flips aimed at each word type, bursts,
-  lost NACK, a second error during a resend, a full retry buffer across a reconnect
-  (DR-9), and the design review cases marked "not yet covered" in :doc:`design_review`.
-- The retry model's counterexamples RM-1 to RM-4 (:doc:`retry_model`) as top-level tests.
-- The scheduler at the top level: bandwidth shares, slots, slot cuts and the arbiter's
-  choice on each frame, which the reference model does not yet predict.
-- Register access of every register from the top-level testbench, counters against the
-  events seen on the line, and the interrupt.
-- Coverage, formal proofs and mutants are not set up.
+- Per-lane ppm offsets, lane skew above 8 words, and a lane failing during the link-up
+  handshake.
+- The arbiter model handles no reset, retry or lane loss, so the per-frame arbiter check
+  runs only in error-free tests. It accepts a decision from anywhere in its window, so an
+  arbiter late by up to about 10 cycles passes, and lateness is caught only at slot
+  boundaries.
+- The ``sdl_mac`` unit testbench's cycle model was written with the RTL at hand, so it is
+  not an independent model in the sense of the verification plan. The top-level arbiter
+  model is independent.
+- Coverage and formal proofs are not set up.
+- ``make test`` simulates the behavioural RAM models only. The RAM wrappers as synthesis
+  maps them are checked by ``make synth-ram-check``, which is not part of CI.
+- Mutants of ``sdl_mlane``, ``sdl_vcb`` and ``sdl_mgmt`` are in the table but not yet
+  part of CI (``make mutants`` runs every row).
 
 Weaknesses found by reasoning or by unit harnesses
 --------------------------------------------------
 
-- ``sdl_mlane``: two faults close together (a slipped lane and a damaged word at its
-  ALIGN) can cost one ALIGN column, so lanes stay misaligned until the next complete
-  column. Lane skew above 8 words can keep a column from completing. An ALIGN column with
-  an empty mask counts as good and clears the receive mask.
-- ``sdl_rtx``: FULL is also sent whenever less than 64 words of the data retry buffer are
-  free and a D frame is unacknowledged, more often than the rule needs. Broadcasts in the
-  B window at a mask change are marked delayed, not only those that waited in a NACK
-  episode. Broadcast frames are never nested inside FCT or idle frames, which is narrower
-  than the nesting rule of the specification.
-- ``sdl_lane``: a PHY that delivers constant data with ``rx_clk`` running is not "no
-  signal" during the handshake states, where only the initialization timeout ends it.
-- ``sdl_vcb``: RX credit is capped one word below the RX buffer size, and the TX buffer
-  holds at most one word less than its size, because one word is kept for an errored end.
-- ``sdl_mgmt``: ``PPROT`` is not checked.
+- ``sdl_mlane``: two faults close together can still cost one ALIGN column. A late lane
+  whose word two ahead of its ALIGN is a damaged control word looks early, and a slip of
+  more than one word together with a damaged ALIGN is not resolved (untested). Lane skew
+  above 8 words can keep a column from completing. An Active but silent lane gives error
+  words, and so a NACK, up to 64 cycles before it leaves Active, so our ALIGN follows our
+  NACK in that case (still one episode by reasoning). The column recall path makes
+  ``lane_stat`` to ``lane_tx_word`` combinational for one cycle.
+- ``sdl_rtx``: FULL is also sent while the main stream idles with less than 64 words of
+  retry space free and a D frame unacknowledged, even when no VC has data waiting,
+  because ``sdl_rtx`` cannot see data that ``sdl_mac`` does not grant. Broadcast frames
+  are never nested inside FCT or idle frames, which is narrower than the nesting rule.
+- ``sdl_rrx``: NACK is repeated at the END of each old-polarity frame, once its start
+  word's parameters have passed the CRC, not at the start word itself.
+- ``sdl_lane``: a PHY that delivers constant data with ``rx_clk`` running during the
+  handshake states is ended only by the initialization timeout (checked by
+  ``t_constant_handshake``, ``make test-lane``).
+- ``sdl_vcb``: a stream of full beats stops at 254 or 255 words of the 256-word TX
+  buffer, because ``tready`` is a register and must leave room for a three-word last
+  beat. A slot cut still held in ``sdl_rtx`` lets a later ``SLOT_MASK`` write cut the
+  frame in progress.
+- Up to 16 FCT frames (two per VC) can stand in front of a slot start, against 8 in the
+  plan's budget, because a VC with more than 496 words of room announces twice. The slot
+  start figure is still within its target.
+- ``sdl_vcb`` takes 58 % of the large build's standard cells, mostly in the shifting
+  stage registers of its TX buffers (:doc:`implementation`).

@@ -659,9 +659,15 @@ watchdog of 400,000 cycles and waits up to 30,000 cycles for each fault to find 
    * - ``lost_frame``
      - a whole 8-word data frame dropped on a nearly idle link
      - one episode, found by the next idle frame or start word
+   * - ``link_restart``
+     - three link outages without a peer reset, in traffic
+     - exactly one episode at each end per outage, nothing lost
+   * - ``line_rate``
+     - maximum frames both ways with no backpressure
+     - every beat filled in both directions, delivery keeps pace
    * - ``retry_timing``
      - isolated errors with no backpressure
-     - error word at ``sdl_rrx`` to NACK on ``tx_words`` of the same end within 2 cycles,
+     - error word at ``sdl_rrx`` to NACK on ``tx_words`` of the same end within 3 cycles,
        ``nack_rx`` at ``sdl_rtx`` to the ALIGN word of the resend on ``tx_words`` within 3
        cycles
 

@@ -58,9 +58,10 @@ module sdl_tb_link_probe #(
   // RECEIVING SIDE
   // A corrupted END finds no sent CRC and is skipped.
   always @(posedge rx_clk) begin
+    time at;
     for (int i = 0; i < DP; i++) begin
       if (rx_valid[i] === 1'b1 && is_end(rx_words[i])) begin
-        time at = sent_time(cw_param(rx_words[i].data));
+        at = sent_time(cw_param(rx_words[i].data));
         if (at != 0 && $time > at) begin
           one_way = $time - at;
           if (matched == 0 || one_way < one_way_min) one_way_min = one_way;

@@ -339,13 +339,15 @@ task automatic test_slot_tick();
   qos_write(0, REG_SLOT_CTRL, 32'd1);
   arbiter_checks = 1;
   cycles(3_000);
-  for (int attempt = 0; attempt < 3 * SWEEP_STEPS; attempt++) begin
+  // Each pass of the sweep starts one cycle later, so offsets that the pipeline skips on
+  // one pass are met on another.
+  for (int attempt = 0; attempt < 6 * SWEEP_STEPS; attempt++) begin
     if (attempt >= SWEEP_STEPS && offsets_covered()) break;
 
     // into an odd slot at a swept delay after a frame of another VC starts
     seen = u_arbiter_a.last_start;
     while (u_arbiter_a.last_start == seen || u_arbiter_a.last_start_vc == SLOT_VC) cycles(1);
-    cycles((OFFSET_STEP * attempt) % SWEEP_CYCLES);
+    cycles((OFFSET_STEP * attempt + attempt / SWEEP_STEPS) % SWEEP_CYCLES);
     tick_a();
     cycles(4);
     boundary = u_arbiter_a.boundaries[$];
