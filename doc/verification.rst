@@ -232,6 +232,173 @@ The reference model's self-check builds on its own:
    verilator --binary --timing --timescale 1ps/1fs dv/tb/sdl_tb_pkg.sv \
        dv/tb/sdl_tb_selftest.sv --top-module sdl_tb_selftest
 
+Registers, counters, interrupts and resets
+------------------------------------------
+
+These tests drive the APB port of each codec and compare what the registers show with a
+register model and with the monitors on the line. They are in ``dv/tests/mgmt_tests.svh``
+and run in both builds.
+
+Register model
+~~~~~~~~~~~~~~
+
+``dv/tb/sdl_tb_reg_pkg.sv`` holds the register map of :doc:`registers` for a given
+number of lanes, datapath words and VCs. Each register has its offset, access type (RO,
+RW, W1C or counter), reset value, writable bits and defined bits, and a flag for registers
+that the hardware changes. The model keeps the value written to each RW register, with
+byte strobes applied, and every address it does not list is unmapped. It was written from
+the register tables only, and ``sw/sdl_lnk_regs.h`` was checked against it by reading
+(offsets, field positions and state values agree).
+
+The APB master (``dv/tb/sdl_tb_apb_master.sv``) takes a byte strobe on writes and records
+the wait states of each access. Outside reset every access of these tests must complete in
+its first access cycle.
+
+Wire counts
+~~~~~~~~~~~
+
+Counters are compared on a quiet link, after the sources have stopped and every packet
+has been delivered. The link monitors give the words that each codec put on its own
+transmit stream. ``dv/tb/sdl_tb_ack_monitor.sv`` adds the ACK and NACK numbers of one
+stream with the cycle in which each was sent. The cables give the bit flips they placed,
+per lane and direction. A counter is checked exactly where the wire shows each event, and
+within a bound where one flip can cause a varying number of events. In the table, f is
+the number of flips into the end that owns the counter (f out for those of the far
+direction).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Expected
+   * - ``NACK_TX``, ``FULL_TX``
+     - NACK and FULL words on our own transmit stream
+   * - ``NACK_RX``, ``FULL_RX``
+     - those words on the far stream, less at most f that a flip hit
+   * - ``RETRY_RX``
+     - f, one episode per error
+   * - ``RETRY_TX``
+     - f out, and equal to the polarity changes on our own stream
+   * - ``FRAMES_RESENT``
+     - at least the data and FCT frames on our own stream whose number was already sent,
+       and at most 63 more per abort ALIGN column on that stream. A resend is counted
+       when its start word is loaded, and a mask change drops loaded words before they
+       reach the lanes.
+   * - ``FRAMES_OK``
+     - data, FCT and broadcast frames sent for the first time on the far stream. In the
+       large build a broadcast END and another END can share a beat and give one pulse,
+       so the count may be lower by up to the number of broadcasts.
+   * - ``VC_CREDIT(v)``
+     - credit of the far end's first FCT transmissions for VC v, less the payload words of
+       our first transmissions on VC v
+   * - ``LANE_CODE_ERR(l)`` + ``LANE_DISP_ERR(l)``
+     - f(l) to 4 f(l). A flip gives a code error, a disparity error at a later character,
+       or both, so one or two error words, and a word can be in both counters.
+   * - ``CODE_ERR``
+     - f to 4 f, because every flip reaches the data link layer as an error word
+   * - ``CRC_ERR``, ``STRIPE_ERR``
+     - 0 to 2 f
+   * - ``SEQ_ERR``, ``ALIGN_ERR``
+     - 0 to f
+   * - ``FRAME_ERR``
+     - 0 to 66 f, because a start word lost to a flip makes each payload word and the END
+       a framing error
+   * - ``PEER_RESET``
+     - the link-ups at which the far end was fresh. The first link-up after power-up is
+       one of them, because both ends send the DLL-fresh flag in INIT3.
+   * - ``FRAMES_LOST``
+     - after a core reset of the far end, from the D and B numbers of our last frames on
+       the wire less the far end's ACK and NACK numbers sent before the reset (lower
+       bound). The upper bound takes only the ACKs sent at least the cable delay plus
+       100 cycles before the reset, and adds one data frame cut in flight and a full B
+       window numbered but not yet sent.
+   * - ``BC_LOST``
+     - 0 to 5 per peer reset (the receive broadcast FIFO)
+   * - ``LANE_BUCKET_OVF``, ``LANE_LOS``, ``CREDIT_VIOL``
+     - 0 unless the test provokes them
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``registers``
+     - one APB read at each end with its setup phase in reset, then with the lanes
+       stopped: every register read after reset, ones written to every RO register and
+       counter, four patterns and each byte strobe alone into every RW register, a read
+       and a write of ones at every unmapped word and at seven unaligned addresses, and
+       the slot with the timer stopped, on 70 ``slot_tick`` pulses and on a 40-cycle
+       period; then the lanes started and light traffic
+     - PREADY low in reset and the reads in reset return reset values; every register
+       at its reset value in ClearLine; RO registers unchanged, counters cleared, RW
+       registers as the model, reserved bits zero; PSLVERR on every unmapped or unaligned
+       address and no register changed by those writes; the slot moves by exactly the
+       ticks and 19 to 21 times in 20 periods; LINK_STATUS, LANE_STATUS and IRQ_STATUS
+       after link-up; counters against the wire
+   * - ``counters``
+     - traffic and broadcasts both ways with 12 single flips, 2,500 cycles apart,
+       alternating between directions, each on a random lane (bucket leak 16 so that no
+       lane drops)
+     - every counter of both ends against the wire as in the table above, the RETRY
+       interrupt bit, then each counter cleared by a write with a different strobe
+   * - ``interrupts``
+     - link-up; VC1 of end a alone saturated with bandwidth limits of -1,024 and 1,024
+       and an under-use time of 200; one flip; a 200-cycle receive reset of every lane
+       of end b; a 40-cycle core reset of end b in traffic
+     - for each source set (LINK_UP, OVERUSE of VC1 only, UNDERUSE of every other VC,
+       RETRY at both ends, LANE_FAULT at end b, LINK_DOWN and LINK_UP at both ends,
+       PEER_RESET and FRAMES_LOST at end a): a write of zeros keeps the bit, ``irq``
+       rises exactly two cycles after the access phase that enables it and falls two
+       cycles after the one that masks or clears it, and clearing one bit leaves the
+       others; no PEER_RESET or FRAMES_LOST bit at the end that was reset
+   * - ``reset_core_a``, ``reset_core_b``
+     - BUCKET, IRQ_ENABLE and a slot mask moved away from reset, then a 40-cycle core
+       reset of one end in traffic; an APB read has its setup phase in the first cycle
+       after ``rst_n`` rises, and the sources hold beats through the reset
+     - ``tready`` low at the first two edges after release and high within six; the read
+       returns the BUCKET reset value; every register at its reset value afterwards;
+       traffic resumes; PEER_RESET 2 at the other end and 0 at the reset end, FRAMES_LOST
+       within the wire bound and BC_LOST within the FIFO
+   * - ``reset_lanes``
+     - a 200-cycle receive reset of each lane of each end in turn, in traffic
+     - LANE_STATUS in LossOfSignal or ClearLine with an empty bucket in the first cycle
+       after release, link back on every lane, nothing lost, LANE_LOS counting exactly
+       the resets of its own lane at both ends, LANE_FAULT at both ends, no peer reset
+   * - ``bucket``
+     - bucket increment 4, limit 10 and leak 4,095, then single flips on lane 0 from a to
+       b until the bucket overflows; then leak 256 and one flip
+     - the level rises by 4 or 8 per flip (3 or 7 after a leak), the overflow comes only
+       once the level can exceed 10 and is counted once in LANE_BUCKET_OVF, the lane
+       rejoins with an empty bucket and no LANE_LOS, LANE_FAULT set; after the last flip
+       the level is 3 to 8 and leaks back to 0
+   * - ``lane_control``
+     - AutoStart alone at both ends, then Lane_Start at end a, traffic, Standby of every
+       lane of end a, then Lane_Start again
+     - both ends in Wait and silent with LINK_STATUS down; link up; PrepareStandby then
+       Disabled at end a with its transmitters off and end b never Active; LINK_DOWN at
+       both ends; link back without a peer reset, LINK_UP set, every lane Active with
+       FAR_ACTIVE and FAR_DLL_FRESH clear
+
+Every check in these tests was seen to fail once on a deliberately wrong expectation
+during development.
+
+Not covered
+~~~~~~~~~~~
+
+- CREDIT_VIOLATION and the CREDIT_VIOL counters, because a codec never breaks the credit
+  rule and the testbench has no misbehaving far end.
+- Counter saturation at ``0xFFFFFFFF``, and an event meeting a clearing write or a write
+  of one to IRQ_STATUS in the same cycle.
+- ``PPROT``, which the register block does not check.
+- The write of a slot mask to the current slot and its effect on grants, which belong to
+  the scheduler tests.
+- An AXI4-Stream transfer in the first cycle after a receive reset is not checked on its
+  own. Receive resets do not touch the ports, and the scoreboard checks the traffic.
+
 Data link layer unit testbench
 ------------------------------
 

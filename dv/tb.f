@@ -1,5 +1,6 @@
 +incdir+tests
 tb/sdl_tb_pkg.sv
+tb/sdl_tb_reg_pkg.sv
 tb/sdl_tb_cable.sv
 tb/sdl_tb_axis_source.sv
 tb/sdl_tb_axis_sink.sv
@@ -8,5 +9,6 @@ tb/sdl_tb_bc_sink.sv
 tb/sdl_tb_apb_master.sv
 tb/sdl_tb_lane_monitor.sv
 tb/sdl_tb_link_monitor.sv
+tb/sdl_tb_ack_monitor.sv
 tb/sdl_tb_scoreboard.sv
 tb/sdl_tb_top.sv

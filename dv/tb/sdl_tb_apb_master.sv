@@ -13,19 +13,23 @@ module sdl_tb_apb_master #(
 
   import sdl_tb_pkg::*;
 
+  int unsigned last_wait_cycles = 0;  // wait states of the last access
+  logic [31:0] last_rdata = '0;
+
   initial req = '0;
 
   // The setup phase is driven at the next clock edge, so a caller that starts an access
   // right after an edge gets its setup phase sampled at the following one.
   task automatic access (input bit write, input logic [11:0] address, input logic [31:0] wdata,
-                         output logic [31:0] rdata, input bit expect_error);
+                         input logic [3:0] strobe, output logic [31:0] rdata,
+                         input bit expect_error);
     int unsigned waited = 0;
     req.psel <= 1'b1;
     req.penable <= 1'b0;
     req.pwrite <= write;
     req.paddr <= address;
     req.pwdata <= write ? wdata : '0;
-    req.pstrb <= write ? 4'hF : 4'h0;
+    req.pstrb <= write ? strobe : 4'h0;
     req.pprot <= '0;
     @(posedge clk);
     req.penable <= 1'b1;
@@ -38,6 +42,8 @@ module sdl_tb_apb_master #(
       end
     end
     rdata = rsp.prdata;
+    last_wait_cycles = waited;
+    last_rdata = rdata;
     if (rsp.pslverr !== expect_error) begin
       tb_error($sformatf(
                "%s: pslverr %b at %03x, expected %b", NAME, rsp.pslverr, address, expect_error));
@@ -49,15 +55,15 @@ module sdl_tb_apb_master #(
   endtask
 
   task automatic write(input logic [11:0] address, input logic [31:0] data,
-                       input bit expect_error = 0);
+                       input bit expect_error = 0, input logic [3:0] strobe = 4'hF);
     logic [31:0] unused;
-    access (1'b1, address, data, unused, expect_error);
+    access (1'b1, address, data, strobe, unused, expect_error);
     @(posedge clk);
   endtask
 
   task automatic read(input logic [11:0] address, output logic [31:0] data,
                       input bit expect_error = 0);
-    access (1'b0, address, '0, data, expect_error);
+    access (1'b0, address, '0, 4'h0, data, expect_error);
     @(posedge clk);
   endtask
 

@@ -710,6 +710,59 @@ module sdl_tb_top #(
     end
   endtask
 
+  // MANAGEMENT MONITORS
+  import sdl_tb_reg_pkg::*;
+
+  sdl_tb_reg_model reg_model[ENDS];
+
+  initial begin
+    reg_model[0] = new(NL, DP, NV);
+    reg_model[1] = new(NL, DP, NV);
+  end
+
+  // Everything here is sampled on falling edges, so cycle n holds the values registered at
+  // rising edge n without a race against the design.
+  localparam int unsigned IRQ_HISTORY = 64;
+  longint unsigned mgmt_cycle[ENDS] = '{0, 0};
+  logic irq_history[ENDS][IRQ_HISTORY];
+  longint unsigned apb_access_cycle[ENDS] = '{0, 0};  // access phase of the last completion
+  int unsigned reset_output_faults = 0;
+
+  function automatic void sample_management(input int unsigned which, input logic rst_n,
+                                            input logic irq, input logic [NL-1:0] tx_en,
+                                            input apb_req_t req, input apb_rsp_t rsp);
+    mgmt_cycle[which]++;
+    irq_history[which][mgmt_cycle[which]%IRQ_HISTORY] = irq;
+    if (req.psel && req.penable && rsp.pready === 1'b1) apb_access_cycle[which] = mgmt_cycle[which];
+    if (mgmt_cycle[which] > 3 && rst_n === 1'b0 && (irq !== 1'b0 || tx_en !== '0)) begin
+      if (++reset_output_faults <= 10) begin
+        tb_error($sformatf(
+                 "end %s: irq %b tx_en %b while rst_n is low", which == 0 ? "a" : "b", irq, tx_en));
+      end
+    end
+  endfunction
+
+  always @(negedge clk_a) sample_management(0, rst_n_a, irq_a, tx_en_a, apb_req_a, apb_rsp_a);
+  always @(negedge clk_b) sample_management(1, rst_n_b, irq_b, tx_en_b, apb_req_b, apb_rsp_b);
+
+  sdl_tb_ack_monitor #(
+      .NL(NL)
+  ) u_ack_a (
+      .clk(clk_a),
+      .word_valid(word_valid_a),
+      .word(word_a),
+      .word_err(word_err_a)
+  );
+
+  sdl_tb_ack_monitor #(
+      .NL(NL)
+  ) u_ack_b (
+      .clk(clk_b),
+      .word_valid(word_valid_b),
+      .word(word_b),
+      .word_err(word_err_b)
+  );
+
   // REGISTERS
   // Offsets and fields from the register map in the interface document.
   localparam logic [11:0] REG_CONFIG = 12'h000;

@@ -1,7 +1,1161 @@
 // Register, counter, interrupt and reset tests, included in sdl_tb_top.
+
+// REGISTER ACCESS
+// Outside reset every access must complete in its first access cycle.
+bit mgmt_check_waits = 1;
+
+function automatic string end_name(input int unsigned which);
+  return which == 0 ? "end a" : "end b";
+endfunction
+
+task automatic mgmt_read(input int unsigned which, input logic [11:0] address,
+                         output logic [31:0] value, input bit expect_error = 0);
+  int unsigned waits;
+  if (which == 0) begin
+    u_apb_a.read(address, value, expect_error);
+    waits = u_apb_a.last_wait_cycles;
+  end else begin
+    u_apb_b.read(address, value, expect_error);
+    waits = u_apb_b.last_wait_cycles;
+  end
+  if (mgmt_check_waits && waits != 0) begin
+    tb_error($sformatf(
+             "%s: read of %s took %0d wait states",
+             end_name(
+                 which
+             ),
+             reg_model[which].name_of(
+                 address
+             ),
+             waits
+             ));
+  end
+endtask
+
+task automatic mgmt_write(input int unsigned which, input logic [11:0] address,
+                          input logic [31:0] data, input logic [3:0] strobe = 4'hF,
+                          input bit expect_error = 0);
+  int unsigned waits;
+  if (which == 0) begin
+    u_apb_a.write(address, data, expect_error, strobe);
+    waits = u_apb_a.last_wait_cycles;
+  end else begin
+    u_apb_b.write(address, data, expect_error, strobe);
+    waits = u_apb_b.last_wait_cycles;
+  end
+  if (!expect_error) reg_model[which].write(address, data, strobe);
+  if (mgmt_check_waits && waits != 0) begin
+    tb_error($sformatf(
+             "%s: write of %s took %0d wait states",
+             end_name(
+                 which
+             ),
+             reg_model[which].name_of(
+                 address
+             ),
+             waits
+             ));
+  end
+endtask
+
+task automatic expect_register(input int unsigned which, input logic [11:0] address,
+                               input logic [31:0] expected, input logic [31:0] mask = '1,
+                               input string context_text = "");
+  logic [31:0] value;
+  mgmt_read(which, address, value);
+  if ((value & mask) !== (expected & mask)) begin
+    tb_error($sformatf(
+             "%s: %s reads %08x, expected %08x under mask %08x%s",
+             end_name(
+                 which
+             ),
+             reg_model[which].name_of(
+                 address
+             ),
+             value,
+             expected,
+             mask,
+             context_text == "" ? "" : {" (", context_text, ")"}
+             ));
+  end
+endtask
+
+// Every defined register of the build, against its reset value. Lane states other than
+// ColdReset are passed in, because the lanes leave ColdReset one cycle after release.
+task automatic check_reset_values(input int unsigned which, input sdl_lane_state_e lane_state,
+                                  input string context_text, input bit skip_slot = 0);
+  sdl_tb_register_t entry;
+  logic [31:0] expected;
+  foreach (reg_model[which].registers[i]) begin
+    entry = reg_model[which].registers[i];
+    if (skip_slot && entry.address == SLOT_STATUS) continue;
+    expected = entry.access == ACCESS_RW ? reg_model[which].expected(entry.address) :
+        entry.reset_value;
+    for (int l = 0; l < NL; l++) if (entry.address == lane_status(l)) expected[3:0] = lane_state;
+    expect_register(which, entry.address, expected, '1, context_text);
+  end
+endtask
+
+// Registers whose value the model holds (RW and CONFIG) read back as the model says.
+task automatic check_model_values(input int unsigned which, input string context_text);
+  sdl_tb_register_t entry;
+  foreach (reg_model[which].registers[i]) begin
+    entry = reg_model[which].registers[i];
+    if (entry.access == ACCESS_RW || !entry.live) begin
+      expect_register(which, entry.address, reg_model[which].expected(entry.address), '1,
+                      context_text);
+    end
+  end
+endtask
+
+task automatic restore_reset_values(input int unsigned which);
+  sdl_tb_register_t entry;
+  foreach (reg_model[which].registers[i]) begin
+    entry = reg_model[which].registers[i];
+    if (entry.access == ACCESS_RW) mgmt_write(which, entry.address, entry.reset_value);
+  end
+endtask
+
+// Write patterns into RW registers, whole and byte by byte, and read them back. Reserved
+// bits must read as zero whatever was written. Each register gets its old value back.
+task automatic check_read_write(input int unsigned which, input bit lane_control);
+  logic [31:0] patterns[] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5A5_A5A5, 32'h5A5A_5A5A};
+  sdl_tb_register_t entry;
+  logic [31:0] old_value;
+  foreach (reg_model[which].registers[i]) begin
+    entry = reg_model[which].registers[i];
+    if (entry.access != ACCESS_RW) continue;
+    if ((entry.address[11:8] == 4'h1) != lane_control) continue;
+    old_value = reg_model[which].expected(entry.address);
+    foreach (patterns[p]) begin
+      mgmt_write(which, entry.address, patterns[p]);
+      expect_register(which, entry.address, reg_model[which].expected(entry.address), '1, $sformatf(
+                      "after writing %08x", patterns[p]));
+    end
+    for (int b = 0; b < 4; b++) begin
+      mgmt_write(which, entry.address, 32'hFFFF_FFFF, 4'(1 << b));
+      expect_register(which, entry.address, reg_model[which].expected(entry.address), '1, $sformatf(
+                      "after writing ones with strobe %04b", 4'(1 << b)));
+    end
+    mgmt_write(which, entry.address, old_value);
+  end
+endtask
+
+// A lane that LANE_CTRL started while the far end was off times out back to Disabled.
+task automatic wait_lanes_disabled(input int unsigned which);
+  logic [31:0] value;
+  for (int l = 0; l < NL; l++) begin
+    for (int waited = 0;; waited += 100) begin
+      mgmt_read(which, lane_status(l), value);
+      if (value[3:0] == LS_DISABLED) break;
+      if (waited > 12_000) begin
+        tb_error($sformatf(
+                 "%s lane %0d: LANE_STATUS %08x, not back in Disabled", end_name(which), l, value));
+        break;
+      end
+      cycles(100);
+    end
+  end
+endtask
+
+// Read-only registers ignore writes, counters clear, and nothing reports an error.
+task automatic check_read_only(input int unsigned which);
+  sdl_tb_register_t entry;
+  logic [31:0] earlier;
+  foreach (reg_model[which].registers[i]) begin
+    entry = reg_model[which].registers[i];
+    if (entry.access != ACCESS_RO && entry.access != ACCESS_COUNTER) continue;
+    mgmt_read(which, entry.address, earlier);
+    mgmt_write(which, entry.address, 32'hFFFF_FFFF);
+    expect_register(which, entry.address, entry.access == ACCESS_COUNTER ? '0 : earlier, '1,
+                    "after writing ones");
+  end
+endtask
+
+// Every unmapped word and a few unaligned addresses answer with PSLVERR, and writes to
+// them change nothing.
+task automatic check_unmapped(input int unsigned which);
+  logic [31:0] value;
+  logic [11:0] unaligned[] = '{12'h001, 12'h00A, 12'h00B, 12'h101, 12'h102, 12'h303, 12'h405};
+  // the unaligned writes carry ones, so a decoder that drops the low bits shows up below
+  int unsigned count = 0;
+  for (int unsigned address = 0; address < 4096; address += 4) begin
+    if (reg_model[which].mapped(12'(address))) continue;
+    count++;
+    mgmt_read(which, 12'(address), value, 1);
+    mgmt_write(which, 12'(address), 32'hFFFF_FFFF, 4'hF, 1);
+  end
+  foreach (unaligned[i]) begin
+    mgmt_read(which, unaligned[i], value, 1);
+    mgmt_write(which, unaligned[i], 32'hFFFF_FFFF, 4'hF, 1);
+  end
+  tb_note($sformatf(
+          "%s: %0d unmapped words and %0d unaligned addresses answered",
+          end_name(
+              which
+          ),
+          count,
+          unaligned.size()
+          ));
+  check_model_values(which, "after unmapped writes");
+endtask
+
+// SLOT STATUS
+// The slot stands still with the timer stopped, moves once per slot_tick rising edge in
+// external mode, and once per period on the internal timer.
+task automatic pulse_slot_tick(input int unsigned which, input int unsigned count);
+  repeat (count) begin
+    if (which == 0) begin
+      @(posedge clk_a);
+      slot_tick_a <= 1'b1;
+      repeat (2) @(posedge clk_a);
+      slot_tick_a <= 1'b0;
+      repeat (2) @(posedge clk_a);
+    end else begin
+      @(posedge clk_b);
+      slot_tick_b <= 1'b1;
+      repeat (2) @(posedge clk_b);
+      slot_tick_b <= 1'b0;
+      repeat (2) @(posedge clk_b);
+    end
+  end
+endtask
+
+task automatic check_slot_status(input int unsigned which);
+  localparam int unsigned PERIOD = 40;
+  localparam int unsigned TICKS = 70;
+  logic [31:0] first, second;
+  int unsigned moved;
+  mgmt_write(which, SLOT_PERIOD, 0);
+  mgmt_read(which, SLOT_STATUS, first);
+  cycles(300);
+  expect_register(which, SLOT_STATUS, first, '1, "timer stopped");
+
+  mgmt_write(which, SLOT_CTRL, 1);
+  pulse_slot_tick(which, TICKS);
+  cycles(10);
+  expect_register(which, SLOT_STATUS, (first + TICKS) % SLOTS, '1, "external slot ticks");
+  mgmt_write(which, SLOT_CTRL, 0);
+
+  mgmt_read(which, SLOT_STATUS, first);
+  mgmt_write(which, SLOT_PERIOD, PERIOD);
+  cycles(PERIOD * 20);
+  mgmt_read(which, SLOT_STATUS, second);
+  moved = (second - first) % SLOTS;
+  if (moved < 19 || moved > 21) begin
+    tb_error(
+        $sformatf(
+        "%s: slot moved %0d times in %0d periods of %0d cycles", end_name(which), moved, 20, PERIOD
+        ));
+  end
+  mgmt_write(which, SLOT_PERIOD, reg_model[which].lookup(SLOT_PERIOD).reset_value);
+endtask
+
+// LINK COUNTERS AGAINST THE WIRE
+typedef struct {
+  longint unsigned nack_words;
+  longint unsigned full_words;
+  longint unsigned polarity_flips;
+  longint unsigned resent;
+  longint unsigned new_frames;
+  longint unsigned new_broadcasts;
+  longint unsigned aborts;
+  longint unsigned sent_words[MAX_VCS];
+  longint unsigned credit_words[MAX_VCS];
+} wire_counts_t;
+
+function automatic wire_counts_t wire_counts(input int unsigned which);
+  wire_counts_t counts;
+  if (which == 0) begin
+    counts.nack_words = u_link_a.nack_words;
+    counts.full_words = u_link_a.full_words;
+    counts.polarity_flips = u_link_a.polarity_flips;
+    counts.resent = u_link_a.data_resent + u_link_a.fct_resent;
+    counts.new_frames = u_link_a.data_new + u_link_a.fct_new + u_link_a.bc_new;
+    counts.new_broadcasts = u_link_a.bc_new;
+    counts.aborts = u_link_a.aborts;
+    counts.sent_words = u_link_a.sent_words;
+    counts.credit_words = u_link_a.credit_words;
+  end else begin
+    counts.nack_words = u_link_b.nack_words;
+    counts.full_words = u_link_b.full_words;
+    counts.polarity_flips = u_link_b.polarity_flips;
+    counts.resent = u_link_b.data_resent + u_link_b.fct_resent;
+    counts.new_frames = u_link_b.data_new + u_link_b.fct_new + u_link_b.bc_new;
+    counts.new_broadcasts = u_link_b.bc_new;
+    counts.aborts = u_link_b.aborts;
+    counts.sent_words = u_link_b.sent_words;
+    counts.credit_words = u_link_b.credit_words;
+  end
+  return counts;
+endfunction
+
+function automatic bit same_counts(input wire_counts_t x, input wire_counts_t y);
+  if (x.nack_words != y.nack_words || x.full_words != y.full_words) return 0;
+  if (x.polarity_flips != y.polarity_flips || x.resent != y.resent) return 0;
+  if (x.new_frames != y.new_frames || x.aborts != y.aborts) return 0;
+  for (int v = 0; v < MAX_VCS; v++) begin
+    if (x.sent_words[v] != y.sent_words[v] || x.credit_words[v] != y.credit_words[v]) return 0;
+  end
+  return 1;
+endfunction
+
+logic [31:0] counter_values[ENDS][1024];  // by word address
+
+task automatic read_counters(input int unsigned which);
+  sdl_tb_register_t entry;
+  logic [31:0] value;
+  foreach (reg_model[which].registers[i]) begin
+    entry = reg_model[which].registers[i];
+    if (entry.access == ACCESS_COUNTER || entry.address[11:8] == 4'h3) begin
+      mgmt_read(which, entry.address, value);
+      counter_values[which][entry.address[11:2]] = value;
+    end
+  end
+endtask
+
+function automatic longint unsigned less(input longint unsigned value,
+                                         input longint unsigned amount);
+  return value > amount ? value - amount : 0;
+endfunction
+
+function automatic logic [31:0] counter(input int unsigned which, input logic [11:0] address);
+  return counter_values[which][address[11:2]];
+endfunction
+
+function automatic void expect_count(input int unsigned which, input string name,
+                                     input longint unsigned seen, input longint unsigned low,
+                                     input longint unsigned high, input string rule);
+  if (seen < low || seen > high) begin
+    tb_error($sformatf(
+             "%s: %s is %0d, expected %0d to %0d (%s)", end_name(which), name, seen, low, high, rule
+             ));
+  end
+endfunction
+
+function automatic longint unsigned flips_into(input int unsigned which);
+  longint unsigned total = 0;
+  for (int l = 0; l < NL; l++) total += cable_flips[1-which][l];
+  return total;
+endfunction
+
+// Checks the counters of both ends on a quiet link against the transmit streams of both
+// ends and the flips placed by the cables. Counters and wire counts are taken from reset.
+// The first link-up after power-up counts as a peer reset at both ends, because both ends
+// send the DLL-fresh flag in INIT3.
+task automatic check_link_counters(input int unsigned peer_resets = 1);
+  wire_counts_t earlier[ENDS];
+  wire_counts_t later[ENDS];
+  bit settled = 0;
+  for (int attempt = 0; attempt < 5 && !settled; attempt++) begin
+    for (int e = 0; e < ENDS; e++) earlier[e] = wire_counts(e);
+    fork
+      read_counters(0);
+      read_counters(1);
+    join
+    settled = 1;
+    for (int e = 0; e < ENDS; e++) begin
+      later[e] = wire_counts(e);
+      if (!same_counts(earlier[e], later[e])) settled = 0;
+    end
+    if (!settled) cycles(2_000);
+  end
+  if (!settled) begin
+    tb_error("the link did not go quiet, counters not compared");
+    return;
+  end
+
+  for (int r = 0; r < ENDS; r++) begin
+    int unsigned x = 1 - r;
+    longint unsigned f_in = flips_into(r);
+    longint unsigned f_out = flips_into(x);
+
+    // receive side of end r, fed by end x
+    for (int l = 0; l < NL; l++) begin
+      longint unsigned lane_flips = cable_flips[x][l];
+      expect_count(r, $sformatf("LANE_CODE_ERR + LANE_DISP_ERR of lane %0d", l), longint'(counter(
+                   r, lane_code_err(l))) + longint'(counter(r, lane_disp_err(l))), lane_flips,
+                   4 * lane_flips,
+                   "each flip gives one or two error words, each counted twice at most");
+      expect_count(r, $sformatf("LANE_BUCKET_OVF(%0d)", l), counter(r, lane_bucket_ovf(l)), 0, 0,
+                   "bucket kept below its limit");
+      expect_count(r, $sformatf("LANE_LOS(%0d)", l), counter(r, lane_los(l)), 0, 0,
+                   "no loss of signal");
+    end
+    expect_count(r, "CODE_ERR", counter(r, CODE_ERR), f_in, 4 * f_in,
+                 "every flip reaches the data link layer as an error word");
+    expect_count(r, "CRC_ERR", counter(r, CRC_ERR), 0, 2 * f_in, "two frames at most per flip");
+    expect_count(r, "SEQ_ERR", counter(r, SEQ_ERR), 0, f_in, "one at most per flip");
+    expect_count(r, "FRAME_ERR", counter(r, FRAME_ERR), 0, (MAX_FRAME_WORDS + 2) * f_in,
+                 "a lost start word makes each payload word and the END a framing error");
+    expect_count(r, "STRIPE_ERR", counter(r, STRIPE_ERR), 0, 2 * f_in, "two at most per flip");
+    expect_count(r, "ALIGN_ERR", counter(r, ALIGN_ERR), 0, f_in, "one at most per flip");
+    expect_count(r, "RETRY_RX", counter(r, RETRY_RX), f_in, f_in, "one episode per error");
+    expect_count(r, "NACK_TX", counter(r, NACK_TX), later[r].nack_words, later[r].nack_words,
+                 "NACK words on our own transmit stream");
+    expect_count(r, "NACK_RX", counter(r, NACK_RX), less(later[x].nack_words, f_in),
+                 later[x].nack_words,
+                 "NACK words of the far stream, less those a flip may have hit");
+    expect_count(r, "FULL_TX", counter(r, FULL_TX), later[r].full_words, later[r].full_words,
+                 "FULL words on our own transmit stream");
+    expect_count(r, "FULL_RX", counter(r, FULL_RX), less(later[x].full_words, f_in),
+                 later[x].full_words,
+                 "FULL words of the far stream, less those a flip may have hit");
+    // A broadcast END and a data or FCT END can share a beat of two words, and events of
+    // one kind in one beat give one pulse.
+    expect_count(r, "FRAMES_OK", counter(r, FRAMES_OK),
+                 DP > 1 ? later[x].new_frames - later[x].new_broadcasts : later[x].new_frames,
+                 later[x].new_frames,
+                 "first transmissions of data, FCT and broadcast frames on the far stream");
+
+    // transmit side of end r
+    expect_count(r, "RETRY_TX", counter(r, RETRY_TX), f_out, f_out, "one resend per far episode");
+    expect_count(r, "RETRY_TX", counter(r, RETRY_TX), later[r].polarity_flips,
+                 later[r].polarity_flips, "polarity changes on our own transmit stream");
+    // A resend is counted as its start word is loaded, and a mask change drops what was
+    // loaded and not yet on the lanes, so the wire shows a lower bound.
+    expect_count(r, "FRAMES_RESENT", counter(r, FRAMES_RESENT), later[r].resent,
+                 later[r].resent + D_WINDOW * later[r].aborts,
+                 "D frames sent again on our own stream, plus a window per abort");
+
+    expect_count(r, "PEER_RESET", counter(r, PEER_RESET), peer_resets, peer_resets,
+                 "the far end was fresh at power-up only");
+    expect_count(r, "FRAMES_LOST", counter(r, FRAMES_LOST), 0, 0, "no core reset");
+    expect_count(r, "BC_LOST", counter(r, BC_LOST), 0, 0, "no core reset");
+    for (int v = 0; v < NV; v++) begin
+      longint credit = longint'(later[x].credit_words[v]) - longint'(later[r].sent_words[v]);
+      expect_count(r, $sformatf("CREDIT_VIOL(%0d)", v), counter(r, credit_viol(v)), 0, 0,
+                   "the far end keeps to its credit");
+      if (longint'(counter(r, vc_credit(v))) != credit) begin
+        tb_error($sformatf(
+                 "%s: VC_CREDIT(%0d) is %0d, the wire gives %0d of credit less %0d sent",
+                 end_name(
+                     r
+                 ),
+                 v,
+                 counter(
+                     r, vc_credit(v)
+                 ),
+                 later[x].credit_words[v],
+                 later[r].sent_words[v]
+                 ));
+      end
+    end
+  end
+endtask
+
+// Counters clear on a write of any value with any strobe and stay clear on a quiet link.
+task automatic check_counter_clear(input int unsigned which);
+  sdl_tb_register_t entry;
+  int unsigned strobe = 0;
+  foreach (reg_model[which].registers[i]) begin
+    entry = reg_model[which].registers[i];
+    if (entry.access != ACCESS_COUNTER) continue;
+    mgmt_write(which, entry.address, 32'(strobe * 32'h0101_0101), 4'(strobe));
+    strobe = (strobe + 5) % 16;
+  end
+  foreach (reg_model[which].registers[i]) begin
+    entry = reg_model[which].registers[i];
+    if (entry.access == ACCESS_COUNTER) expect_register(which, entry.address, '0, '1, "cleared");
+  end
+endtask
+
+// TESTS
+
+// Reset values, access types, reserved bits, PSLVERR and the slot status, with both ends
+// held in Disabled so that nothing but the test changes a register.
+task automatic test_registers();
+  logic [31:0] value[ENDS];
+  clocks_running = 1;
+  cycles(5);
+  mgmt_check_waits = 0;
+  fork
+    u_apb_a.read(lane_status(0), value[0]);
+    u_apb_b.read(LINK_STATUS, value[1]);
+    power_up(10);
+  join
+  mgmt_check_waits = 1;
+  if (value[0] !== 32'h0)
+    tb_error($sformatf("end a: LANE_STATUS(0) read in reset gave %08x", value[0]));
+  if (value[1] !== 32'h2)
+    tb_error($sformatf("end b: LINK_STATUS read in reset gave %08x", value[1]));
+
+  // ClearLine lasts 1024 cycles, so the sweep must end well inside it
+  fork
+    begin
+      check_reset_values(0, LS_CLEAR_LINE, "after power-up");
+      for (int l = 0; l < NL; l++) mgmt_write(0, lane_ctrl(l), 0);
+    end
+    begin
+      check_reset_values(1, LS_CLEAR_LINE, "after power-up");
+      for (int l = 0; l < NL; l++) mgmt_write(1, lane_ctrl(l), 0);
+    end
+  join
+  if (u_link_a.frames_ended != 0 || tx_en_a != '0 || tx_en_b != '0)
+    tb_error("a lane left ClearLine during the reset value sweep");
+
+  cycles(1_200);
+  fork
+    begin
+      for (int l = 0; l < NL; l++) expect_register(0, lane_status(l), LS_DISABLED, '1, "stopped");
+      check_read_only(0);
+      check_read_write(0, 0);
+      check_unmapped(0);
+      check_slot_status(0);
+    end
+    begin
+      for (int l = 0; l < NL; l++) expect_register(1, lane_status(l), LS_DISABLED, '1, "stopped");
+      check_read_only(1);
+      check_read_write(1, 0);
+      check_unmapped(1);
+      check_slot_status(1);
+    end
+  join
+
+  // A lane started by the patterns must not meet a started far lane, so one end at a time.
+  for (int e = 0; e < ENDS; e++) begin
+    check_read_write(e, 1);
+    wait_lanes_disabled(e);
+  end
+  for (int e = 0; e < ENDS; e++)
+    check_reset_values(e, LS_DISABLED, "after the access checks, lanes stopped", 1);
+  if (irq_a !== 1'b0 || irq_b !== 1'b0) tb_error("irq high with IRQ_ENABLE at zero");
+
+  // start the link again and carry traffic
+  fork
+    for (int l = 0; l < NL; l++) mgmt_write(0, lane_ctrl(l), 1);
+    for (int l = 0; l < NL; l++) mgmt_write(1, lane_ctrl(l), 1);
+  join
+  wait_link_up(50_000, "lanes started");
+  for (int e = 0; e < ENDS; e++) check_link_up(e);
+  cycles(2_000);
+  for (int e = 0; e < ENDS; e++) begin
+    expect_register(e, LINK_STATUS, {16'd0, 4'(2 ** NL - 1), 4'(2 ** NL - 1), 8'd1}, '1,
+                    "link up, FCTs accepted and an ALIGN column received");
+    for (int l = 0; l < NL; l++) begin
+      expect_register(e, lane_status(l), 32'(LS_ACTIVE) | (1 << FAR_ACTIVE) | (1 << FAR_DLL_FRESH),
+                      '1, "first link-up after reset");
+    end
+    expect_register(e, IRQ_STATUS, (1 << IRQ_LINK_UP) | (1 << IRQ_PEER_RESET), 32'h0000_FFFF,
+                    "first link-up, the far end was fresh");
+  end
+  set_traffic(1, 128, 30, 80);
+  cycles(5_000);
+  drain(100_000);
+  check_link_counters();
+endtask
+
+// Random single flips in both directions during traffic. Each counter is compared with
+// the monitors of both transmit streams, exactly where the wire shows the event and
+// within a bound where one flip can cause a varying number of events.
+task automatic test_counters(input int unsigned count, input int unsigned spacing);
+  sdl_tb_rand  rng = new(seed, 32'hC0_0E7E);
+  int unsigned lane;
+  power_up(20);
+  wait_link_up(50_000, "reset");
+
+  // a fast leak keeps the bucket far from its limit, so no lane drops out
+  fork
+    mgmt_write(0, BUCKET, {4'd0, 12'd16, 8'd31, 4'd0, 4'd4});
+    mgmt_write(1, BUCKET, {4'd0, 12'd16, 8'd31, 4'd0, 4'd4});
+  join
+  set_traffic(1, 200, 20, 70);
+  source_gap[0][0] = 80;
+  source_gap[1][0] = 80;
+  bc_enable[0] = 1;
+  bc_enable[1] = 1;
+  bc_gap[0] = 96;
+  bc_gap[1] = 96;
+  for (int k = 0; k < count; k++) begin
+    cycles(spacing);
+    lane = rng.below(NL);
+    cable_flip_requests[k%2][lane]++;
+  end
+  cycles(spacing);
+  drain(200_000);
+  tb_note($sformatf("flips a to b %0d, b to a %0d", flips_into(1), flips_into(0)));
+  check_link_counters();
+  for (int e = 0; e < ENDS; e++) begin
+    logic [31:0] status;
+    mgmt_read(e, IRQ_STATUS, status);
+    if (status[IRQ_RETRY] !== (count != 0))
+      tb_error($sformatf("%s: IRQ_STATUS %08x, RETRY should be %0d", end_name(e), status, count != 0
+               ));
+  end
+  fork
+    check_counter_clear(0);
+    check_counter_clear(1);
+  join
+endtask
+
+// IRQ helpers
+function automatic logic irq_at(input int unsigned which, input longint unsigned cycle);
+  return irq_history[which][cycle%IRQ_HISTORY];
+endfunction
+
+// Writes a register that feeds irq and checks irq before and after, cycle by cycle.
+task automatic write_and_check_irq(input int unsigned which, input logic [11:0] address,
+                                   input logic [31:0] data, input logic irq_before,
+                                   input logic irq_after, input string what);
+  longint unsigned access_cycle;
+  mgmt_write(which, address, data);
+  access_cycle = apb_access_cycle[which];
+  cycles(4);
+  if (irq_at(
+          which, access_cycle + 1
+      ) !== irq_before || irq_at(
+          which, access_cycle + 2
+      ) !== irq_after)
+    tb_error($sformatf(
+             "%s: %s, irq %b then %b in the two cycles after the access, expected %b then %b",
+             end_name(
+                 which
+             ),
+             what,
+             irq_at(
+                 which, access_cycle + 1
+             ),
+             irq_at(
+                 which, access_cycle + 2
+             ),
+             irq_before,
+             irq_after
+             ));
+endtask
+
+// A status bit that is set: irq follows its enable, and a write of one clears it.
+task automatic check_irq_source(input int unsigned which, input int unsigned bit_index,
+                                input string what);
+  logic [31:0] status;
+  logic [31:0] others;
+  mgmt_read(which, IRQ_STATUS, status);
+  if (status[bit_index] !== 1'b1) begin
+    tb_error(
+        $sformatf(
+        "%s: %s did not set IRQ_STATUS bit %0d (%08x)", end_name(which), what, bit_index, status));
+    return;
+  end
+  if (irq_at(which, mgmt_cycle[which]) !== 1'b0)
+    tb_error($sformatf("%s: irq high with IRQ_ENABLE clear", end_name(which)));
+  others = status & ~(32'd1 << bit_index);
+
+  // writing zeros leaves every bit set, and only the enabled bit drives irq
+  mgmt_write(which, IRQ_STATUS, 32'h0);
+  expect_register(which, IRQ_STATUS, status, 32'd1 << bit_index, "after writing zeros");
+  write_and_check_irq(which, IRQ_ENABLE, 32'd1 << bit_index, 1'b0, 1'b1, $sformatf(
+                      "%s enabled", what));
+  write_and_check_irq(which, IRQ_ENABLE, 32'h0, 1'b1, 1'b0, $sformatf("%s masked", what));
+  write_and_check_irq(which, IRQ_ENABLE, 32'd1 << bit_index, 1'b0, 1'b1, $sformatf(
+                      "%s enabled again", what));
+  write_and_check_irq(which, IRQ_STATUS, 32'd1 << bit_index, 1'b1, 1'b0, $sformatf(
+                      "%s cleared", what));
+  expect_register(which, IRQ_STATUS, 32'h0, 32'd1 << bit_index, $sformatf("%s cleared", what));
+  mgmt_write(which, IRQ_ENABLE, 32'h0);
+
+  // clearing one bit leaves the others
+  mgmt_read(which, IRQ_STATUS, status);
+  if ((status & others) !== others) begin
+    tb_error($sformatf(
+             "%s: clearing bit %0d also cleared %08x", end_name(which), bit_index, others & ~status
+             ));
+  end
+endtask
+
+task automatic clear_irq_status(input int unsigned which);
+  mgmt_write(which, IRQ_STATUS, 32'hFFFF_FFFF);
+endtask
+
+task automatic receive_reset(input int unsigned which, input int unsigned lane,
+                             input int unsigned length);
+  #(CLOCK_PERIOD_PS * 0.45);
+  if (which == 0) rx_rst_n_a[lane] = 1'b0;
+  else rx_rst_n_b[lane] = 1'b0;
+  cycles(length);
+  if (which == 0) begin
+    @(posedge rx_clk_a[lane]);
+    rx_rst_n_a[lane] <= 1'b1;
+  end else begin
+    @(posedge rx_clk_b[lane]);
+    rx_rst_n_b[lane] <= 1'b1;
+  end
+endtask
+
+// Waits until every lane of both ends is in the transmit mask again.
+task automatic wait_full_link(input int unsigned limit, input string what);
+  logic [31:0] value[ENDS];
+  for (int waited = 0; waited < limit; waited += 200) begin
+    fork
+      mgmt_read(0, LINK_STATUS, value[0]);
+      mgmt_read(1, LINK_STATUS, value[1]);
+    join
+    if (value[0][8+:NL] == '1 && value[1][8+:NL] == '1 && value[0][12+:NL] == '1 &&
+        value[1][12+:NL] == '1)
+      return;
+    cycles(200);
+  end
+  tb_error($sformatf("link not back on every lane %0d cycles after %s", limit, what));
+endtask
+
+// Each interrupt source that a test can provoke, with enable, mask, clear and irq.
+// CREDIT_VIOLATION needs a far end that breaks the credit rule, which the codec never
+// does, so it is not provoked.
+task automatic test_interrupts();
+  sdl_tb_rand rng = new(seed, 32'h1A0);
+  logic [31:0] status;
+  logic [31:0] vc_bits = (32'd1 << NV) - 1;
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  cycles(200);
+
+  // link up
+  for (int e = 0; e < ENDS; e++) begin
+    check_irq_source(e, IRQ_LINK_UP, "link-up");
+    clear_irq_status(e);
+    expect_register(e, IRQ_STATUS, 32'h0, '1, "quiet link after clearing");
+  end
+
+  // Bandwidth credit, while every counter is still at zero. Only VC1 of end a sends, so
+  // it falls to its minimum and every other VC rises to its maximum and stays there.
+  for (int v = 0; v < NV; v++) begin
+    mgmt_write(0, bw_limit(v), {16'hFC00, 16'h0400});
+    mgmt_write(0, under_time(v), 200);
+  end
+  expect_register(0, IRQ_STATUS, 32'h0, '1, "limits written, no data sent yet");
+  source_enable[0][1] = 1;
+  source_gap[0][1] = 0;
+  source_min_bytes[0][1] = 256;
+  source_max_bytes[0][1] = 256;
+  sink_ready[1][1] = 100;
+  cycles(3_000);
+  source_enable[0][1] = 0;
+  cycles(1_000);
+  mgmt_read(0, IRQ_STATUS, status);
+  if (status[IRQ_OVERUSE+:MAX_VCS] !== 8'(2)) begin
+    tb_error($sformatf("end a: OVERUSE bits %02x, expected VC1 only", status[IRQ_OVERUSE+:MAX_VCS]
+             ));
+  end
+  if (status[IRQ_UNDERUSE+:MAX_VCS] !== 8'(vc_bits & ~32'd2)) begin
+    tb_error($sformatf(
+             "end a: UNDERUSE bits %02x, expected every VC but VC1", status[IRQ_UNDERUSE+:MAX_VCS]
+             ));
+  end
+  check_irq_source(0, IRQ_OVERUSE + 1, "over-use of VC1");
+  check_irq_source(0, IRQ_UNDERUSE, "under-use of VC0");
+  mgmt_read(1, IRQ_STATUS, status);
+  if (status != 0) tb_error($sformatf("end b: IRQ_STATUS %08x, it sent no data", status));
+  drain(100_000);
+  restore_reset_values(0);
+
+  // retry at both ends, one flip from a to b
+  for (int e = 0; e < ENDS; e++) clear_irq_status(e);
+  set_traffic(1, 128, 30, 80);
+  cycles(2_000);
+  cable_flip_requests[0][rng.below(NL)]++;
+  cycles(3_000);
+  for (int e = 0; e < ENDS; e++) check_irq_source(e, IRQ_RETRY, "retry episode");
+  drain(100_000);
+
+  // loss of signal on every lane of end b takes the link down at both ends
+  for (int e = 0; e < ENDS; e++) clear_irq_status(e);
+  set_traffic(1, 128, 30, 80);
+  cycles(1_000);
+  for (int l = 0; l < NL; l++) begin
+    automatic int lane = l;
+    fork
+      receive_reset(1, lane, 200);
+    join_none
+  end
+  wait fork;
+  wait_link_up(50_000, "receive reset of every lane of end b");
+  cycles(500);
+  check_irq_source(1, IRQ_LANE_FAULT, "loss of signal at end b");
+  for (int e = 0; e < ENDS; e++) begin
+    check_irq_source(e, IRQ_LINK_DOWN, "link down");
+    check_irq_source(e, IRQ_LINK_UP, "link up again");
+  end
+  mgmt_read(0, IRQ_STATUS, status);
+  if (status[IRQ_LANE_FAULT] || status[IRQ_PEER_RESET] || status[IRQ_FRAMES_LOST])
+    tb_error($sformatf("end a: IRQ_STATUS %08x after a receive reset at end b", status));
+  mgmt_read(1, IRQ_STATUS, status);
+  if (status[IRQ_PEER_RESET] || status[IRQ_FRAMES_LOST])
+    tb_error($sformatf("end b: IRQ_STATUS %08x after its own receive reset", status));
+  drain(100_000);
+
+  // peer reset: end b is reset in traffic and end a sees it at link-up
+  for (int e = 0; e < ENDS; e++) clear_irq_status(e);
+  set_traffic(1, 200, 10, 50);
+  bc_enable[0] = 1;
+  bc_enable[1] = 1;
+  bc_gap[0] = 80;
+  bc_gap[1] = 80;
+  cycles(3_000);
+  reset_core(1, 40);
+  reg_model[1].reset();
+  wait_link_up(100_000, "core reset of end b");
+  cycles(500);
+  check_irq_source(0, IRQ_PEER_RESET, "peer reset");
+  begin
+    logic [31:0] frames_lost;
+    logic [31:0] bc_lost;
+    mgmt_read(0, FRAMES_LOST, frames_lost);
+    mgmt_read(0, BC_LOST, bc_lost);
+    mgmt_read(0, IRQ_STATUS, status);
+    tb_note($sformatf(
+            "end a: FRAMES_LOST %0d, BC_LOST %0d after the peer reset", frames_lost, bc_lost));
+    if (frames_lost != 0) check_irq_source(0, IRQ_FRAMES_LOST, "frames flushed by the peer reset");
+    else if (bc_lost == 0 && status[IRQ_FRAMES_LOST])
+      tb_error("end a: FRAMES_LOST interrupt with nothing flushed");
+    if (frames_lost > D_WINDOW + B_WINDOW)
+      tb_error($sformatf("end a: FRAMES_LOST %0d beyond both windows", frames_lost));
+  end
+  mgmt_read(1, IRQ_STATUS, status);
+  if (status[6:0] != 7'(1 << IRQ_LINK_UP))
+    tb_error($sformatf(
+             "end b: IRQ_STATUS %08x after its own core reset, expected LINK_UP only", status));
+  drain(200_000);
+endtask
+
+// Each reset alone in traffic. Before it, registers are moved away from their reset
+// values. The first APB access has its setup phase in the first cycle after the reset
+// ends, and the sources hold beats through it.
+task automatic check_ready_after_reset(input int unsigned which);
+  int unsigned edge_index = 0;
+  bit seen_high = 0;
+  repeat (6) begin
+    if (which == 0) @(posedge clk_a);
+    else @(posedge clk_b);
+    edge_index++;
+    for (int v = 0; v < NV; v++) begin
+      logic ready = which == 0 ? s_axis_rsp_a[v].tready : s_axis_rsp_b[v].tready;
+      if (edge_index <= 2 && ready !== 1'b0) begin
+        tb_error($sformatf(
+                 "%s: vc%0d tready high %0d edges after the reset input rose",
+                 end_name(
+                     which
+                 ),
+                 v,
+                 edge_index
+                 ));
+      end
+      if (ready === 1'b1) seen_high = 1;
+    end
+  end
+  if (!seen_high) tb_error($sformatf("%s: tready still low 6 cycles after reset", end_name(which)));
+endtask
+
+task automatic mark_registers(input int unsigned which);
+  mgmt_write(which, BUCKET, {4'd0, 12'd2000, 8'd40, 4'd0, 4'd3});
+  mgmt_write(which, IRQ_ENABLE, 32'h0000_0040);
+  mgmt_write(which, slot_mask(5), 32'h1);
+endtask
+
+// Frames that the far end can flush at its peer reset, from the wire. The lower bound takes
+// every ACK and NACK that the reset end sent. The upper bound takes only the ACKs sent
+// long enough before the reset to have arrived, and adds a data frame cut in mid-flight
+// and a full B window of broadcasts numbered but not yet sent.
+int unsigned frames_lost_low;
+int unsigned frames_lost_high;
+
+task automatic bound_frames_lost(input int unsigned which);
+  localparam int unsigned ARRIVAL_MARGIN = 100;
+  longint unsigned reset_cycle;
+  longint unsigned early;
+  logic [SEQ_W-1:0] last_d;
+  logic [SEQ_W-1:0] last_b;
+  reset_cycle = which == 0 ? u_ack_a.cycle : u_ack_b.cycle;
+  if (which == 0) wait (lane_active_b == '0);
+  else wait (lane_active_a == '0);
+  last_d = which == 0 ? u_link_b.last_d : u_link_a.last_d;
+  last_b = which == 0 ? u_link_b.last_b : u_link_a.last_b;
+  if (which == 0) begin
+    early = reset_cycle - (cable_delay[0][0] + ARRIVAL_MARGIN);
+    frames_lost_low = int'(SEQ_W'(last_d - u_ack_a.d_released_as_of(reset_cycle + 4))) +
+        int'(SEQ_W'(last_b - u_ack_a.b_acked_as_of(reset_cycle + 4)));
+    frames_lost_high = int'(SEQ_W'(last_d - u_ack_a.d_acked_as_of(early))) + 1 + B_WINDOW;
+  end else begin
+    early = reset_cycle - (cable_delay[1][0] + ARRIVAL_MARGIN);
+    frames_lost_low = int'(SEQ_W'(last_d - u_ack_b.d_released_as_of(reset_cycle + 4))) +
+        int'(SEQ_W'(last_b - u_ack_b.b_acked_as_of(reset_cycle + 4)));
+    frames_lost_high = int'(SEQ_W'(last_d - u_ack_b.d_acked_as_of(early))) + 1 + B_WINDOW;
+  end
+  tb_note($sformatf(
+          "%s reset: far end sent D %0d and B %0d, FRAMES_LOST bound %0d to %0d",
+          end_name(
+              which
+          ),
+          last_d,
+          last_b,
+          frames_lost_low,
+          frames_lost_high
+          ));
+endtask
+
+task automatic core_reset_with_access(input int unsigned which);
+  logic [31:0] value;
+  #(CLOCK_PERIOD_PS * 0.3);
+  if (which == 0) rst_n_a = 1'b0;
+  else rst_n_b = 1'b0;
+  u_link_a.expect_restart();
+  u_link_b.expect_restart();
+  fork
+    watch_far_end(which);
+    bound_frames_lost(which);
+  join_none
+  cycles(40);
+  mgmt_check_waits = 0;
+  fork
+    check_ready_after_reset(which);
+    if (which == 0) begin
+      @(posedge clk_a);
+      rst_n_a <= 1'b1;
+      u_apb_a.read(BUCKET, value);
+    end else begin
+      @(posedge clk_b);
+      rst_n_b <= 1'b1;
+      u_apb_b.read(BUCKET, value);
+    end
+  join
+  mgmt_check_waits = 1;
+  reg_model[which].reset();
+  if (value !== reg_model[which].lookup(BUCKET).reset_value)
+    tb_error($sformatf(
+             "%s: BUCKET read in the first cycle after reset gave %08x", end_name(which), value));
+  check_reset_values(which, LS_CLEAR_LINE, "after a core reset in traffic");
+endtask
+
+task automatic start_reset_traffic();
+  set_traffic(1, 200, 20, 60);
+  bc_enable[0] = 1;
+  bc_enable[1] = 1;
+  bc_gap[0] = 90;
+  bc_gap[1] = 90;
+  bc_ready[0] = 60;
+  bc_ready[1] = 60;
+endtask
+
+task automatic check_peer_reset_counters(input int unsigned which, input int unsigned peer_resets);
+  logic [31:0] value;
+  mgmt_read(which, PEER_RESET, value);
+  expect_count(which, "PEER_RESET", value, peer_resets, peer_resets,
+               "one per link-up with a fresh far end, power-up included");
+  mgmt_read(which, FRAMES_LOST, value);
+  expect_count(which, "FRAMES_LOST", value, 0, peer_resets * (D_WINDOW + B_WINDOW),
+               "both windows at most per peer reset");
+  mgmt_read(which, BC_LOST, value);
+  expect_count(which, "BC_LOST", value, 0, peer_resets * (BC_FIFO_DEPTH + 1),
+               "the receive broadcast FIFO at most per peer reset");
+endtask
+
+task automatic test_reset_core(input int unsigned which);
+  logic [31:0] value;
+  int unsigned delivered_before[ENDS];
+  int unsigned other = 1 - which;
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  mark_registers(which);
+  start_reset_traffic();
+  cycles(6_000);
+  core_reset_with_access(which);
+  delivered_before[0] = u_score_ab.delivered();
+  delivered_before[1] = u_score_ba.delivered();
+  wait_link_up(100_000, "core reset");
+  cycles(5_000);
+  drain(200_000);
+  if (u_score_ab.delivered() < delivered_before[0] + 10 ||
+      u_score_ba.delivered() < delivered_before[1] + 10) begin
+    tb_error("traffic did not resume after the core reset");
+  end
+  check_peer_reset_counters(other, 2);
+  check_peer_reset_counters(which, 0);
+  mgmt_read(other, FRAMES_LOST, value);
+  expect_count(other, "FRAMES_LOST", value, frames_lost_low, frames_lost_high,
+               "frames numbered on the wire less those acknowledged");
+  expect_register(other, IRQ_STATUS, 32'(1 << IRQ_PEER_RESET), 32'(1 << IRQ_PEER_RESET),
+                  "far end was reset");
+  expect_register(which, LINK_STATUS, 32'h0, 32'h2, "frames accepted since the reset");
+endtask
+
+// Receive reset of each lane of each end in turn, in traffic. The lane that was reset
+// counts one loss of signal, and nothing may be lost.
+task automatic test_reset_lanes();
+  logic [31:0] value;
+  int unsigned delivered_before[ENDS];
+  int unsigned los_expected[ENDS][NL];
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  for (int e = 0; e < ENDS; e++) for (int l = 0; l < NL; l++) los_expected[e][l] = 0;
+  start_reset_traffic();
+  cycles(4_000);
+  for (int e = 0; e < ENDS; e++) begin
+    for (int l = 0; l < NL; l++) begin
+      delivered_before[0] = u_score_ab.delivered();
+      delivered_before[1] = u_score_ba.delivered();
+      receive_reset(e, l, 200);
+      los_expected[e][l]++;
+
+      // the access is set up at the first core clock edge after the release
+      mgmt_read(e, lane_status(l), value);
+      if (value[3:0] != LS_LOSS_OF_SIGNAL && value[3:0] != LS_CLEAR_LINE)
+        tb_error(
+            $sformatf(
+            "%s lane %0d: LANE_STATUS %08x right after its receive reset", end_name(e), l, value));
+      if (value[15:8] != 0)
+        tb_error($sformatf("%s lane %0d: bucket %0d outside Active", end_name(e), l, value[15:8]));
+      wait_full_link(100_000, $sformatf("receive reset of %s lane %0d", end_name(e), l));
+      cycles(3_000);
+      if (u_score_ab.delivered() < delivered_before[0] + 5 ||
+          u_score_ba.delivered() < delivered_before[1] + 5) begin
+        tb_error($sformatf(
+                 "traffic did not resume after the receive reset of %s lane %0d", end_name(e), l));
+      end
+      for (int ee = 0; ee < ENDS; ee++) begin
+        for (int ll = 0; ll < NL; ll++) begin
+          expect_register(ee, lane_los(ll), los_expected[ee][ll], '1, $sformatf(
+                          "after the receive reset of %s lane %0d", end_name(e), l));
+        end
+      end
+    end
+  end
+  drain(200_000);
+  for (int e = 0; e < ENDS; e++) begin
+    check_peer_reset_counters(e, 1);
+    expect_register(e, IRQ_STATUS, 32'(1 << IRQ_LANE_FAULT), 32'(1 << IRQ_LANE_FAULT),
+                    "loss of signal at each end");
+  end
+endtask
+
+// Bucket level and overflow through the registers. Flips go to lane 0 from a to b.
+task automatic test_bucket();
+  logic [31:0] value;
+  int unsigned level;
+  int unsigned previous = 0;
+  bit overflowed = 0;
+  int unsigned flips = 0;
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  set_traffic(1, 128, 30, 80);
+  cycles(1_000);
+
+  // increment 4, limit 10 and a leak too slow to matter: the third error run overflows
+  mgmt_write(1, BUCKET, {4'd0, 12'd4095, 8'd10, 4'd0, 4'd4});
+  while (!overflowed && flips < 6) begin
+    cable_flip_requests[0][0]++;
+    flips++;
+    cycles(1_500);
+    mgmt_read(1, lane_bucket_ovf(0), value);
+    if (value != 0) begin
+      overflowed = 1;
+      expect_count(1, "LANE_BUCKET_OVF(0)", value, 1, 1, "one overflow");
+      if (previous + 8 <= 10)
+        tb_error($sformatf("end b: bucket overflowed from level %0d with limit 10", previous));
+      break;
+    end
+    mgmt_read(1, lane_status(0), value);
+    level = value[15:8];
+    tb_note($sformatf("end b lane 0: bucket %0d after %0d flips", level, flips));
+    if (!(level - previous inside {3, 4, 7, 8}))
+      tb_error($sformatf("end b lane 0: bucket went from %0d to %0d after one flip", previous, level
+               ));
+    previous = level;
+  end
+  if (!overflowed) tb_error($sformatf("end b: no bucket overflow after %0d flips", flips));
+  wait_full_link(100_000, "bucket overflow");
+  expect_register(1, lane_status(0), 32'(LS_ACTIVE), 32'h0000_FF0F, "bucket cleared after rejoin");
+  expect_register(1, lane_los(0), 0, '1, "overflow is not a loss of signal");
+  expect_register(1, IRQ_STATUS, 32'(1 << IRQ_LANE_FAULT), 32'(1 << IRQ_LANE_FAULT),
+                  "bucket overflow");
+
+  // a leak of one per 256 good words empties the bucket within 2,048 words of one flip
+  mgmt_write(1, BUCKET, {4'd0, 12'd256, 8'd31, 4'd0, 4'd4});
+  cable_flip_requests[0][0]++;
+  cycles(200);
+  mgmt_read(1, lane_status(0), value);
+  if (value[15:8] < 3 || value[15:8] > 8)
+    tb_error($sformatf("end b lane 0: bucket %0d shortly after a flip", value[15:8]));
+  cycles(6_000);
+  expect_register(1, lane_status(0), 32'(LS_ACTIVE), 32'h0000_FF0F, "bucket leaked empty");
+  drain(100_000);
+endtask
+
+// Lane_Start, AutoStart and Standby through LANE_CTRL, seen in LANE_STATUS.
+task automatic test_lane_control();
+  logic [31:0] value;
+  bit standby_seen;
+  int unsigned delivered_before;
+  power_up(20);
+  cycles(5);
+
+  // AutoStart at both ends: nobody starts, both wait silently
+  fork
+    for (int l = 0; l < NL; l++) mgmt_write(0, lane_ctrl(l), 32'h2);
+    for (int l = 0; l < NL; l++) mgmt_write(1, lane_ctrl(l), 32'h2);
+  join
+  cycles(12_000);
+  for (int e = 0; e < ENDS; e++) begin
+    for (int l = 0; l < NL; l++)
+    expect_register(e, lane_status(l), LS_WAIT, 32'h0000_00FF, "AutoStart at both ends");
+    expect_register(e, LINK_STATUS, 32'h2, '1, "nothing started");
+  end
+  if (tx_en_a != '0 || tx_en_b != '0) tb_error("a transmitter is on with AutoStart at both ends");
+
+  // Lane_Start at end a starts both
+  for (int l = 0; l < NL; l++) mgmt_write(0, lane_ctrl(l), 32'h1);
+  wait_link_up(50_000, "Lane_Start at end a");
+  for (int e = 0; e < ENDS; e++) check_link_up(e);
+  set_traffic(1, 128, 30, 80);
+  cycles(3_000);
+
+  // Standby of every lane at end a in traffic
+  for (int e = 0; e < ENDS; e++) clear_irq_status(e);
+  for (int l = 0; l < NL; l++) mgmt_write(0, lane_ctrl(l), 32'h0);
+  standby_seen = 0;
+  for (int poll = 0; poll < 100; poll++) begin
+    mgmt_read(0, lane_status(0), value);
+    if (value[3:0] == LS_PREPARE_STANDBY) standby_seen = 1;
+    if (value[3:0] == LS_DISABLED) break;
+  end
+  if (!standby_seen) tb_error("end a lane 0 never showed PrepareStandby");
+  cycles(2_000);
+  for (int l = 0; l < NL; l++) begin
+    expect_register(0, lane_status(l), LS_DISABLED, 32'h0000_000F, "Standby");
+    mgmt_read(1, lane_status(l), value);
+    if (value[3:0] == LS_ACTIVE)
+      tb_error($sformatf("end b lane %0d Active with end a in Standby", l));
+  end
+  expect_register(0, LINK_STATUS, 32'h0, 32'h0000_0F01, "Standby");
+  if (tx_en_a != '0) tb_error("end a transmits in Standby");
+  for (int e = 0; e < ENDS; e++)
+    expect_register(e, IRQ_STATUS, 32'(1 << IRQ_LINK_DOWN), 32'(1 << IRQ_LINK_DOWN), "Standby");
+
+  // back to Lane_Start, and the link resumes without a peer reset
+  delivered_before = u_score_ab.delivered() + u_score_ba.delivered();
+  for (int l = 0; l < NL; l++) mgmt_write(0, lane_ctrl(l), 32'h1);
+  wait_full_link(100_000, "end a left Standby");
+  cycles(3_000);
+  if (u_score_ab.delivered() + u_score_ba.delivered() < delivered_before + 10)
+    tb_error("traffic did not resume after Standby");
+  drain(100_000);
+  for (int e = 0; e < ENDS; e++) begin
+    check_peer_reset_counters(e, 1);
+    expect_register(e, IRQ_STATUS, 32'(1 << IRQ_LINK_UP), 32'(1 << IRQ_LINK_UP), "after Standby");
+    for (int l = 0; l < NL; l++) begin
+      expect_register(e, lane_status(l), 32'(LS_ACTIVE) | (1 << FAR_ACTIVE), 32'h0000_FF7F,
+                      "after Standby, the far INIT3 was not fresh");
+    end
+  end
+endtask
+
 task automatic run_mgmt_test(output bit found);
   found = 1;
   case (test_name)
+    "registers": test_registers();
+    "counters": test_counters(12, 2_500);
+    "interrupts": test_interrupts();
+    "reset_core_a": test_reset_core(0);
+    "reset_core_b": test_reset_core(1);
+    "reset_lanes": test_reset_lanes();
+    "bucket": test_bucket();
+    "lane_control": test_lane_control();
     default: found = 0;
   endcase
 endtask
