@@ -246,9 +246,9 @@ Register model
 number of lanes, datapath words and VCs. Each register has its offset, access type (RO,
 RW, W1C or counter), reset value, writable bits and defined bits, and a flag for registers
 that the hardware changes. The model keeps the value written to each RW register, with
-byte strobes applied, and every address it does not list is unmapped. It was written from
-the register tables only, and ``sw/sdl_lnk_regs.h`` was checked against it by reading
-(offsets, field positions and state values agree).
+byte strobes applied, and every address it does not list is unmapped. It is written from
+the register tables alone. The offsets, field masks and state values of
+``sw/sdl_lnk_regs.h`` agree with it.
 
 The APB master (``dv/tb/sdl_tb_apb_master.sv``) takes a byte strobe on writes and records
 the wait states of each access. Outside reset every access of these tests must complete in
@@ -348,7 +348,7 @@ Tests
    * - ``interrupts``
      - link-up; VC1 of end a alone saturated with bandwidth limits of -1,024 and 1,024
        and an under-use time of 200; one flip; a 200-cycle receive reset of every lane
-       of end b; a 40-cycle core reset of end b in traffic
+       of end b at once; a 40-cycle core reset of end b in traffic
      - for each source set (LINK_UP, OVERUSE of VC1 only, UNDERUSE of every other VC,
        RETRY at both ends, LANE_FAULT at end b, LINK_DOWN and LINK_UP at both ends,
        PEER_RESET and FRAMES_LOST at end a): a write of zeros keeps the bit, ``irq``
@@ -383,8 +383,12 @@ Tests
        both ends; link back without a peer reset, LINK_UP set, every lane Active with
        FAR_ACTIVE and FAR_DLL_FRESH clear
 
-Every check in these tests was seen to fail once on a deliberately wrong expectation
-during development.
+Each check was made to fail once with a deliberately wrong expectation in a scratch copy
+of the tests. The exception is the check that no FRAMES_LOST interrupt follows a peer
+reset that flushed nothing, because every peer reset in these tests flushes frames.
+
+The list also runs ``registers`` with ``+verilator+rand+reset+2``, so that every register
+without a reset starts from a random value.
 
 Not covered
 ~~~~~~~~~~~

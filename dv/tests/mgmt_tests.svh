@@ -680,6 +680,23 @@ task automatic receive_reset(input int unsigned which, input int unsigned lane,
   end
 endtask
 
+// Every lane of one end at once. Each lane is released at an edge of its own clock.
+task automatic receive_reset_all(input int unsigned which, input int unsigned length);
+  #(CLOCK_PERIOD_PS * 0.45);
+  if (which == 0) rx_rst_n_a = '0;
+  else rx_rst_n_b = '0;
+  cycles(length);
+  for (int l = 0; l < NL; l++) begin
+    if (which == 0) begin
+      @(posedge rx_clk_a[l]);
+      rx_rst_n_a[l] <= 1'b1;
+    end else begin
+      @(posedge rx_clk_b[l]);
+      rx_rst_n_b[l] <= 1'b1;
+    end
+  end
+endtask
+
 // Waits until every lane of both ends is in the transmit mask again.
 task automatic wait_full_link(input int unsigned limit, input string what);
   logic [31:0] value[ENDS];
@@ -759,13 +776,7 @@ task automatic test_interrupts();
   for (int e = 0; e < ENDS; e++) clear_irq_status(e);
   set_traffic(1, 128, 30, 80);
   cycles(1_000);
-  for (int l = 0; l < NL; l++) begin
-    automatic int lane = l;
-    fork
-      receive_reset(1, lane, 200);
-    join_none
-  end
-  wait fork;
+  receive_reset_all(1, 200);
   wait_link_up(50_000, "receive reset of every lane of end b");
   cycles(500);
   check_irq_source(1, IRQ_LANE_FAULT, "loss of signal at end b");
