@@ -59,6 +59,18 @@ model also has:
   meanwhile, and ``rx_clk`` can be set to stop.
 - Single bit flips at a chosen receive cycle and bit, bursts of adjacent bits, one flip
   at a random bit on request, and random single flips at a set rate.
+- Stuck data: ``rx_data`` held at a set value while ``rx_clk`` runs and ``rx_los`` stays
+  low, as from a PHY that has lost the far transmitter without noticing.
+- Rewriting of control words: the transmit symbols are decoded on their way into the
+  cable, and the parameter field of the next control words of a chosen type is replaced
+  by a set value. Every later symbol of that lane is then encoded again at the cable's
+  own running disparity, so the crafted word and everything after it are valid code.
+
+Per-lane skew is set with the delay of each lane's cable before power-up. The stuck data
+and rewrite controls are variables inside the cable, set through ``cable_stuck``,
+``cable_replace_type``, ``cable_replace_param`` and ``cable_replace_requests`` in
+``sdl_tb_top`` and copied on the falling edge of the sending clock, so that all lanes of
+one direction take a request at the same rising edge.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -191,17 +203,113 @@ test name and seed. A watchdog fails a test that runs past its cycle limit
 
 The tests that fail are listed in ``dv/tests/cases/known_fail.list`` with their reason.
 
+Multi-lane tests
+~~~~~~~~~~~~~~~~
+
+These tests are in ``dv/tests/lane_tests.svh`` and run in the large build (4 lanes, 8 VCs)
+from ``dv/tests/cases/large.list``. ``traffic_mixed``, ``align_empty`` and ``dll_fresh``
+also run in the small build. Every VC and both broadcast ports stay under the reference
+model, so each test also checks that nothing is lost, duplicated or reordered, and the
+wire monitors keep checking both transmit streams.
+
+We count retry episodes per direction as the polarity flips on the sending end's stream,
+because a receiver's NACK with a new polarity is what flips it. Lane masks are read from
+LINK_STATUS at both ends, and a test that expects a mask polls until it appears or a limit
+passes. While a lane fault is held, a watcher fails the test if either end sends an ALIGN
+column with an empty mask (the link went down) or if a lane that should stay up stops
+carrying link words. Settings come from plusargs, listed with each test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``traffic_mixed``
+     - 50,000 cycles of traffic on every VC with its own sink readiness (5 % to 100 %),
+       gap and packet sizes (1 to 2,000 bytes), frequent broadcasts into a sink that is
+       ready 20 % of the time
+     - at least 10 packets delivered on every VC in both directions and at least 20
+       broadcasts each way
+   * - ``skew`` (``+SKEW=n``)
+     - n words of skew between the lanes, spread over lanes 0 to 3 from A to B and over
+       lanes 3 to 0 from B to A (0 to 8 words), then 20,000 cycles of traffic
+     - every lane in both masks, no retry episode, traffic in both directions
+   * - ``lane_loss`` (``+FAULT``, ``+DIRECTION``, ``+LANE``)
+     - a lane fails in one direction while a data frame is on it, by loss of signal
+       (``los``), by a pulled cable with its clock stopped (``disconnect``) or by the
+       receive reset of the receiving end (``rx_reset``), held for 3,000 cycles, then
+       removed
+     - the receiving end sends an ALIGN column without the lane ahead of its first NACK
+       (printed only for ``rx_reset``, which the lane sees as no signal after 64 cycles),
+       the lane leaves both masks, exactly one retry episode in the broken direction and
+       none in the other, traffic continues, the lane rejoins within 60,000 cycles with
+       no further episode
+   * - ``degrade``
+     - lanes pulled in both directions one after another (order from the seed) until one
+       is left, each in the middle of a data frame, then all plugged back in
+     - masks follow every step, at most one episode per direction for each lane lost,
+       traffic at every width, all lanes back with no episode
+   * - ``standby`` (``+LANE``)
+     - end A clears Lane_Start and AutoStart of one lane under traffic, holds it for
+       5,000 cycles, then sets Lane_Start again
+     - LANE_STATUS shows Disabled, then Active, the lane leaves and rejoins both masks, at
+       most one episode per direction when it leaves, none when it rejoins
+   * - ``lane_rejoin`` (``+LANES_OFF=mask``)
+     - the lanes of the mask are held off at both ends from reset, the link carries
+       traffic on the others, then the lanes are started
+     - the lanes join both masks under traffic with no retry episode in the whole test
+   * - ``align_empty`` (``+ALIGN_LANES=mask``)
+     - the next ALIGN column from A is rewritten on the lanes of the mask into an ALIGN
+       with an empty mask and a good CRC-8 (default every lane)
+     - B does not adopt it: one episode from A to B, none back, STRIPE_ERR at B counts,
+       both masks keep every lane and no lane leaves Active. The rewritten lanes must show
+       no code or disparity error at B, which checks the rewrite itself
+   * - ``dll_fresh``
+     - traffic, drained, then a core reset of A. Each A to B lane is cut just before
+       A's first non-INIT word would leave the cable, so A's link comes up on B's words
+       while B's never does. The cable is restored after 2,000 cycles (up to four
+       attempts until this case is reached)
+     - A sent frames and B none in the cut window, PEER_RESET at B counts at the next
+       link-up, the link comes up on every lane, traffic resumes and drains
+   * - ``stuck_lane`` (``+DIRECTION``, ``+LANE``)
+     - one lane receives all zeros with its clock running and no LOS, for 5,000 cycles
+     - LANE_BUCKET_OVF counts at the receiving end, the lane leaves both masks, the link
+       stays up and carries traffic, and the lane rejoins after the fault. The episodes
+       are printed, not checked, because the lane delivers error words until its
+       bucket overflows
+   * - ``latency`` (``+PACKETS=n``)
+     - every cable delay set to zero, single-beat packets of 1 to 8 bytes one at a time on
+       a random VC, alternating direction, with 20 to 400 idle cycles between them
+     - the worst case from the accepting edge of the ``tlast`` beat to the rise of
+       ``tvalid`` at the far port, minus the configured cable delay, is at most 48 core
+       cycles, and every packet gives a sample
+   * - ``throughput``
+     - all VCs saturated in both directions (packets of 256 to 2,048 bytes, sinks always
+       ready)
+     - payload bytes delivered at the far ports over 20,000 cycles, printed, and above
+       zero and at most the line rate of 8 bytes a cycle
+   * - ``throughput_100m``
+     - the 100 m cable, first VC7 alone saturated from A to B, then every VC
+     - as ``throughput``, for each of the two phases
+
+The latency figure keeps the cable model's own output register and recovered clock
+phase, under two cycles, because only the configured delay is subtracted. Latency and
+payload are measured by ``dv/tb/sdl_tb_port_probe.sv``, one instance per direction, which
+watches the ports only.
+
 Not yet covered
 ~~~~~~~~~~~~~~~
 
 - Error injection beyond single flips: bursts, flips aimed at a given word, lost
   NACKs, a second error during a resend and the design review cases.
-- The large build (4 lanes, 64-bit datapath, 8 VCs) has no test list of its own and is
-  not part of ``make test``. The small list runs on it with ``BUILD_SMALL=0``. Lane skew,
-  the loss of one lane of several and Standby have no tests yet.
+- Multi-lane: a ppm offset between the lanes of one direction (every lane follows the
+  sender's core clock), skew above 8 words, and a lane that fails during the link-up
+  handshake.
 - The arbiter's choice of each frame, the slot table and the bandwidth credit limits. The
   model predicts packet streams, not frame order.
-- The four requirement targets are not measured.
+- The retry, broadcast, slot and share targets are not measured. The latency target is
+  measured by ``latency`` (see `Multi-lane tests`_).
 - The reset port checks sample at clock edges only, from the third edge after power-up,
   because a register with an asynchronous reset takes its reset value only at the first
   clock edge when the reset is low from time zero.
@@ -231,6 +339,205 @@ The reference model's self-check builds on its own:
 
    verilator --binary --timing --timescale 1ps/1fs dv/tb/sdl_tb_pkg.sv \
        dv/tb/sdl_tb_selftest.sv --top-module sdl_tb_selftest
+
+Retry layer at the top level
+----------------------------
+
+These tests put errors on the cable between the two codecs and check the retry layer from
+the outside. They run in both builds except the two target tests and
+``bc_latency_window``, which run in the large build only, because the targets are the
+large build's.
+
+Aiming a flip
+~~~~~~~~~~~~~
+
+A test arms the link monitor of the sending end with a word kind and position (start word,
+payload word n or END of a data, broadcast, FCT or idle frame, an ACK, NACK, FULL, CC,
+ALIGN or IDLE word, optionally only inside a resent frame). The monitor marks the first
+word that matches, and the testbench then schedules the flip with the cable's
+``flip_burst`` for the receive cycle that carries that word, from the cable delay, the
+receive bit offset and the character and bit chosen. A flip can cover one character bit,
+a burst of adjacent line bits, or the same column word on every lane.
+
+A receive-side check (``sdl_tb_flip_check``, one per lane and direction) rebuilds the line
+bits from ``rx_data`` and the bit offset, and compares them with the bits that the sender
+put on ``tx_data``. Every flip must show up as exactly the chosen bits inverted, or the test
+fails. The same check measures the one-way time of a lane, from the transmit edge that
+takes a cycle to the receive edge at which the far codec samples its first bit.
+
+Checks
+~~~~~~
+
+- Every packet and broadcast arrives once and in order (the scoreboards), and the wire
+  checks of the link monitors hold throughout.
+- A flip on the cable from end X is answered by the far end's NACK, so X's transmit stream
+  changes polarity once. After each error we wait for the expected episodes and then for a
+  quiet time of about two round trips plus six frame times, and the counts of polarity
+  changes on both streams must be exactly as expected. At the end the totals must match the
+  errors placed.
+- The retry tests set BUCKET.LEAK to 16 good words at both ends. They place an error every
+  thousand-odd cycles, and with the reset value of 1024 about eight isolated errors in a few
+  thousand words take a lane down, which is specified behaviour and not a retry episode.
+  At the end no lane may show a bucket overflow or a loss of signal (LANE_BUCKET_OVF and
+  LANE_LOS read over APB).
+- When a lane that carried link words stops in the middle of a frame, the link monitor
+  expects the abort ALIGN of the mask change in place of that column and closes the open
+  frames only on its abort flag, so a column with a hole in it is reported as a framing
+  fault.
+- The link monitor also faults a broadcast frame placed inside an FCT frame, besides the
+  idle frame check it had.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``retry_data_positions``
+     - one flip in each word of a data frame, the start word and END in each character
+       and payload words 1 to 64 with the character rotating, alternating directions,
+       traffic with packets up to 1,000 bytes
+     - one episode per flip, nothing lost
+   * - ``retry_bc_positions``, ``retry_fct_positions``, ``retry_idle_positions``
+     - one flip in each character of each word of broadcast, FCT and idle frames
+     - as above
+   * - ``retry_control_words``
+     - flips in each character of ACK, FULL, CC and ALIGN words, and in the large build
+       also of CC and ALIGN on all four lanes at once and of IDLE fill words
+     - as above (DR-1, DR-6)
+   * - ``retry_lost_nack``
+     - an error from A to B, then B's NACK damaged in each character in turn, and in a
+       fifth round the repeated NACK damaged as well
+     - one episode in each direction per round, B sends at least two NACK words (three in
+       the fifth round)
+   * - ``retry_second_error``
+     - an error, then a second one in the start word, a payload word or END of a resent
+       frame, 100 m cable
+     - two episodes per round, nothing lost
+   * - ``retry_bursts``
+     - bursts of 2 to 40 adjacent line bits starting in payload words, start words and
+       END words
+     - one episode per burst
+   * - ``retry_idle_link``
+     - 24 single flips at random bits of an idle link, alternating directions
+     - one episode per flip
+   * - ``bc_back_to_back``
+     - broadcasts as fast as the ports take them, flips in each character of their words,
+       then errors in the B resend burst that follows a data error, aimed at a resent
+       broadcast that the far end had not accepted
+     - one episode per flip, two per resend round, at least eight resend rounds placed,
+       at least 200 broadcasts each way (DR-8)
+   * - ``bc_stall``
+     - B's broadcast sink stopped for 4,000 cycles while A offers broadcasts every cycle
+     - A's port refuses for at least 3,000 of those cycles and never runs more than the B
+       window plus its transmit register (5) ahead of B's deliveries, nothing lost, no
+       episode (DR-2)
+   * - ``bc_stall_peer_reset``
+     - B's sink stopped with at least four of A's broadcasts waiting, then a core reset of
+       A, then new broadcasts from A with the sink still stopped
+     - A accepts at least 4 and at most 5 new broadcasts, and every new broadcast arrives
+       once the sink runs again (R2-3)
+   * - ``bc_idle``
+     - broadcasts at random times on a link without data traffic for 60,000 cycles
+     - no retry episode, no broadcast inside an idle or FCT frame, at least 500
+       broadcasts each way (R2-5)
+   * - ``retry_reset_a``, ``retry_reset_b``
+     - an error from A to B, and a core reset of A or of B as B's NACK goes out
+     - only the losses of a peer reset, PEER_RESET set in IRQ_STATUS at the other end, no
+       episode after the link is back, at least 10 packets each way after the reset
+   * - ``retry_full_reconnect``
+     - mixed frame lengths from A to B at full rate over the 100 m cable, the B to A cable
+       pulled for 3,000 cycles and plugged back
+     - nothing lost or duplicated, FULL and resent data frames on A's wire after the
+       reconnect, traffic resumes (DR-9)
+   * - ``retry_target``
+     - see below
+     - retry target (DR-7), also for ALIGN and CC words (DR-1, DR-6)
+   * - ``bc_latency``, ``bc_latency_window``
+     - see below
+     - broadcast target (DR-4)
+
+Targets
+~~~~~~~
+
+Both targets are measured on the wire and at the ports, in the large build.
+
+- Retry (``retry_target``): 100 m cable (156 cycles each way), one single-bit error in
+  each position of a maximum data frame from A to B (start word, 64 payload words, END),
+  and in each character of an ALIGN and of a CC word placed inside such a frame, on one
+  lane and on every lane.
+  We take the corrupted frame's END as it leaves A's PHY interface, add the measured one-way
+  time of the slowest lane, and time the beat at B's VC port that completes the resent
+  copy. The limit is the sum of the two measured one-way times plus 33 plus 64 cycles.
+  Packets of 1,023 bytes keep the maximum frames on beat boundaries, and only frames whose
+  last word completes a beat are measured, because a beat shared with the next frame of
+  the VC leaves the port only when that frame arrives.
+- Broadcast (``bc_latency``): from acceptance at the broadcast port to the clock edge at
+  which the PHY takes the first half of its SBF, against 33 + 16 cycles. In normal traffic
+  the broadcasts are offered one at a time, 120 to 300 cycles apart, so the B window never
+  fills. In the retry phase, 40 rounds each provoke a NACK and offer four broadcasts at A
+  timed to arrive about when the NACK does, with a varying lead. At least one round must
+  have the resend cut a maximum frame after 48 or more payload words with four broadcasts
+  unacknowledged.
+- ``bc_latency_window`` offers broadcasts as fast as the ports take them over the 100 m
+  cable, so the B window is full most of the time, and holds every accepted broadcast to
+  the same limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (large build)
+     - Measured
+     - Limit
+     - Make target
+   * - Retry, worst of the 66 frame positions
+     - 447.2 cycles after the END, error in payload word 63
+     - 423.5 (326.5 + 33 + 64)
+     - ``make test-large``
+   * - Retry, worst of the 16 ALIGN and CC positions
+     - 445.2 cycles
+     - 423.5
+     - ``make test-large``
+   * - Broadcast, normal traffic
+     - 13 cycles
+     - 49
+     - ``make test-large``
+   * - Broadcast, during a retry
+     - 19 cycles
+     - 49
+     - ``make test-large``
+   * - Broadcast, B window full
+     - 383 cycles
+     - 49
+     - ``make test-large``
+
+The retry figure is over its limit at 56 of the 82 positions, and ``retry_target`` and
+``bc_latency_window`` are listed in ``known_fail_large.list``. The retry latency grows
+with the position of the error by about one frame time, from 413 to 415 cycles for errors
+in the first words of the frame, because a later error sends the NACK later. Our
+one-way times run from PHY pin to PHY pin, so the round trip leaves out the transmit and
+receive pipelines of the lanes and the multi-lane layer in both directions, while the
+corrupted END is taken at the far PHY input rather than at ``sdl_rrx``. The plan's budget
+counts the round trip from an ``sdl_rtx`` output to the far ``sdl_rrx`` input. Which of the
+two the target means has to be settled in the specification. A full B window holds a
+broadcast that the port has accepted for about one round trip.
+
+Limits of these tests
+~~~~~~~~~~~~~~~~~~~~~
+
+- A flip is aimed only at the first word of the chosen kind after the test arms the
+  monitor, so which frame of the traffic is hit is left to the traffic.
+- A resent broadcast that the far end already holds is dropped as a duplicate, and an
+  error in it falls into the first episode. ``bc_back_to_back`` therefore aims its second
+  error only at resent broadcasts numbered after the last one the far end had accepted.
+- With one lane the word stream has no gaps, so IDLE fill words, CC and ALIGN on all lanes
+  are aimed at in the large build only.
+- ``retry_control_words`` checks the episode and delivery after a flip in an ALIGN or CC
+  word on the 40-cycle cable. The delivery time after such a flip is measured by
+  ``retry_target`` only, for words inside a maximum frame.
 
 Registers, counters, interrupts and resets
 ------------------------------------------
@@ -545,3 +852,199 @@ Adding ``-GLARGE=1`` builds the large set. Without ``+TEST`` the binary runs eve
 ``dv/unit/dll/dll.list`` (or of ``+LIST=file``) in one process and ends with
 ``N passed, N failed``. An assertion in the design stops that process, so the per-case run
 is the one to use when the design fails.
+
+Scheduler model and tests
+-------------------------
+
+Each end has an arbiter model (``dv/tb/sdl_tb_arbiter_model.sv``) beside the top-level
+testbench. It sees only what is visible outside the codec: the end's own transmit words
+from the lane monitors, the beats accepted on its AXI4-Stream slave ports, ``slot_tick``,
+the credit that the far wire monitor has decoded from the far end's new FCTs, and the
+QoS and slot registers as the test writes them (``qos_write`` passes every APB write of a
+QoS test to the model as well). From these it keeps, per VC:
+
+- the words accepted on the port (DP words per beat, floor(n/4) + 1 words for a ``tlast``
+  beat of n bytes) and the payload words of every new data frame, whose difference is the
+  data available;
+- the far end's credit, which is the FCT credit less the payload words sent;
+- the slot and its mask, from the internal timer (``slot_cut`` in cycles P + 1, 2P + 1 and
+  so on, counted from the first cycle after reset) or from ``slot_tick`` (three cycles after
+  the cycle in which the tick is high);
+- the bandwidth credit counter, updated at the END of every new data frame by the rules of
+  :doc:`mac` and clamped to the BW_LIMIT values, with the over-use and under-use events
+  that follow from it.
+
+A new data frame is an SDF that carries the next D number. Resends are not arbitrated and
+are not checked.
+
+Decision window
+~~~~~~~~~~~~~~~
+
+The model decodes a word three cycles after its first half is on the PHY. The MAC grant
+follows the state of two cycles before the SDF is loaded, and a loaded word reaches the
+PHY after the figures of :doc:`rtx`, :doc:`mlane` and :doc:`lane`. The state that chose a
+frame decoded in cycle s therefore lies in this window:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Large build
+     - Small build
+   * - grant state to SDF loaded
+     - 2
+     - 2
+   * - loaded to the lanes (output register, strobe phase)
+     - 2 to 3
+     - 2 to 3
+   * - words loaded ahead (output stage, gearbox queue, a CC or ALIGN column)
+     - 0 to 8
+     - 0 to 12
+   * - lanes to PHY, PHY to model
+     - 5
+     - 5
+   * - window for the state cycle, with one cycle of margin each side
+     - s - 19 to s - 8
+     - s - 23 to s - 8
+
+The bandwidth counters lag their END by the MAC's two update stages, so a frame whose END
+is decoded at s - 8 or earlier is counted and one decoded after s - 2 is not. Frames in
+between are tried both ways. With back-to-back frames the previous frame is therefore
+never counted in the next decision, as the grant pipeline in :doc:`mac` implies.
+
+The data available and the credit are given as two bounds. The upper bound uses every
+accepted word and every FCT decoded on the far wire up to the state cycle less the cable
+delay. The lower bound also subtracts the words of frames of the VC that ended in the last
+24 cycles (the MAC holds a taken frame's length until it is reported), 64 words more after
+a frame that a slot boundary may have cut, and uses only FCTs decoded 40 cycles earlier.
+A slot is allowed surely when the mask allows the VC from one cycle before the state cycle
+to one after (three with the internal timer, whose phase after a period write is known only
+to that tolerance), and possibly when it allows it in any of those cycles.
+
+A frame passes when, for some cycle of the window and one of the counter choices, its VC was
+possibly eligible and no VC that was surely eligible came before it by priority, then
+larger bandwidth counter, then lower VC number. Otherwise the model reports the frame with
+the state of the middle of the window. The model also counts the frames that pass at the
+middle cycle alone. Checks pause for 40 cycles after every register write except one to
+SLOT_PERIOD, which moves only later boundaries.
+
+Tests
+~~~~~
+
+All of them run in the large build (``make test-large``) with the arbiter check of both
+ends on. The credit check on the wire, the scoreboard and the monitors stay on as in every
+other test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``qos_share``
+     - every VC of end A at priority 0 and saturated, reservations 64, 48, 40, 32, 24, 20,
+       16 and 12, short cable, internal slot timer of 997 cycles with every slot open
+     - over 10,000 new data frames after 300 frames of warm-up, each VC's share of the
+       payload words is within 2 % of its reservation, relative
+   * - ``qos_share_100m``
+     - as ``qos_share`` over the 100 m cable, with ``slot_tick`` every 499 cycles
+     - as ``qos_share``. Each reservation is at most a quarter of the link, below the
+       single-VC limit of the specification
+   * - ``qos_single_100m``
+     - VC1 of end A alone and saturated over the 100 m cable
+     - payload rate over 20,000 cycles is recorded (no limit is judged), delivery and
+       credit as usual
+   * - ``qos_slot_tick``
+     - odd slots allow only VC3, even slots every other VC. Every VC of end A saturated,
+       end B saturating every VC towards A (so that A owes FCTs on all of its RX VCs), a
+       broadcast always waiting at A. A ``slot_tick`` into an odd slot is placed at a
+       swept delay after the SDF of another VC
+     - VC3's SDF on the PHY within one maximum frame time plus 16 cycles (49) of the
+       boundary, every offset of the boundary into the frame on the PHY reached (0 to 32
+       cycles after its SDF, which spans the 66 words of a maximum frame), the cut frames
+       delivered intact
+   * - ``qos_slot_timer``
+     - as ``qos_slot_tick`` with the internal timer. Odd slots last 90 cycles and each
+       even slot one cycle longer than the one before (90 to 146 cycles), so the
+       boundaries move through the frames
+     - as ``qos_slot_tick``, measured from the earliest boundary the model allows.
+       SLOT_STATUS read every eighth case and compared with the model's slot away from
+       boundaries
+   * - ``qos_priority``, ``qos_priority_tick``
+     - end A with levels 7, 6, 6, 4, 4, 2, 0 and 0, light traffic on the higher levels and
+       saturated lower ones, and one VC left out of every fourth slot. Internal timer
+       (613 cycles) and ``slot_tick`` (every 257 cycles)
+     - every frame against the model, so no VC wins while a higher level is surely
+       eligible and equal levels follow the bandwidth counters. The lowest level sends at
+       least one frame
+   * - ``qos_flags``
+     - VC2 at a higher level with reservation 16 and minimum -8000, VC5 idle with maximum
+       6000 and UNDER_TIME 400, VC6 idle with UNDER_TIME 0, VC7 idle with the reset limits.
+       Later VC2 sends lightly and VC5 sends for a while
+     - IRQ_STATUS against the model's events at three points, before and after a write
+       of ones clears the bits, ``irq`` against the enabled bits, a new under-use only
+       after the counter left its maximum, ``irq`` low with IRQ_ENABLE clear
+
+In the small build ``qos_slot_tick``, ``qos_slot_timer``, ``qos_priority`` and
+``qos_flags`` run from ``dv/tests/cases/small.list`` (``make test-top``). There the offsets
+are counted in word times of two cycles, because the lane carries one word every two
+cycles, and the slot start limit is the small build's maximum frame time plus 16 cycles
+(148). The sweep runs over one and a half frame times, because broadcasts nested in a
+data frame stretch it on the PHY.
+
+The offset of a boundary is taken from the SDF of the frame on the PHY in the boundary
+cycle, so the frame seen there may already be one that the boundary cuts short.
+``+QOS_TRACE`` prints every slot case with its frame and start latency.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - worst share error of a VC over 10,000 frames, short cable
+     - 2 %
+     - 0.16 %
+     - ``qos_share`` (``make test-large``)
+   * - worst share error of a VC over 10,000 frames, 100 m cable
+     - 2 %
+     - 0.16 %
+     - ``qos_share_100m`` (``make test-large``)
+   * - slot VC start after the boundary, ``slot_tick``
+     - 49 cycles
+     - 13 cycles over 151 boundaries
+     - ``qos_slot_tick`` (``make test-large``)
+   * - slot VC start after the boundary, internal timer
+     - 49 cycles
+     - 16 cycles over 85 boundaries
+     - ``qos_slot_timer`` (``make test-large``)
+   * - slot VC start after the boundary, small build, ``slot_tick`` and internal timer
+     - 148 cycles
+     - 48 and 53 cycles over 99 and 453 boundaries
+     - ``qos_slot_tick`` and ``qos_slot_timer`` (``make test-top``)
+   * - one VC alone over the 100 m cable
+     - none (the specification gives about 11 Gb/s)
+     - 1.30 payload words a cycle (13.0 Gb/s)
+     - ``qos_single_100m`` (``make test-large``)
+
+Limits of the check
+~~~~~~~~~~~~~~~~~~~
+
+- A frame may come from the state of any cycle of its window, so an arbiter that decides
+  up to about ten cycles late still passes the per-frame check. Lateness at a slot
+  boundary is caught by the slot start limit only.
+- Near a slot boundary the mask counts as uncertain for one cycle each side (three with
+  the internal timer), and a VC whose frame may have been cut counts as possibly eligible
+  only, because its refund timing is not visible outside.
+- The slot tests reach the boundary with end B saturating every VC towards end A, but at
+  most 3 FCTs (5 in the small build) were seen between a boundary and the slot VC's SDF,
+  where the worst case is one waiting FCT per VC. The FCT generator offers one request at
+  a time, so a larger pile-up cannot be forced from the ports.
+- The share is judged in payload words. With saturated VCs every frame carries 64 words,
+  so the frame counts give the same shares.
+- The model knows nothing of resets, retries or lane loss. It is switched on only in the
+  tests of this section, which have none.

@@ -11,4 +11,8 @@ tb/sdl_tb_lane_monitor.sv
 tb/sdl_tb_link_monitor.sv
 tb/sdl_tb_ack_monitor.sv
 tb/sdl_tb_scoreboard.sv
+tb/sdl_tb_port_probe.sv
+tb/sdl_tb_flip_check.sv
+tb/sdl_tb_link_probe.sv
+tb/sdl_tb_arbiter_model.sv
 tb/sdl_tb_top.sv

@@ -534,6 +534,163 @@ module sdl_tb_top #(
     end
   end
 
+  // RETRY TEST HOOKS
+  // A flip is aimed by arming the link monitor of the sending end. The monitor marks the
+  // target word one edge after the lane monitor delivered it, so at that edge the word's
+  // two halves were taken from tx_data three and two edges earlier. The flip is scheduled on
+  // the cable for the receive cycle that carries those bits, and the receive side checks
+  // that exactly the chosen line bits arrived inverted.
+  localparam int unsigned AIM_HISTORY = 3;
+  localparam int unsigned AIM_SPAN = 4;
+
+  int unsigned aim_character[ENDS];  // 0 to 3
+  int unsigned aim_bit[ENDS];  // 0 to 9, line order within the symbol
+  int unsigned aim_length[ENDS];  // adjacent line bits, 1 for a single flip
+  int unsigned aimed_flips[ENDS];
+  bit one_way_probe[ENDS];
+  int unsigned flips_landed[ENDS][NL];
+  int unsigned flips_missed[ENDS][NL];
+  time bc_accept_times[ENDS][$];
+
+  initial begin
+    for (int d = 0; d < ENDS; d++) begin
+      aim_character[d] = 0;
+      aim_bit[d] = 0;
+      aim_length[d] = 1;
+      aimed_flips[d] = 0;
+      one_way_probe[d] = 0;
+    end
+  end
+
+  // character c is in the first or second symbol of cycle c / 2
+  function automatic int unsigned aim_first_bit(input int unsigned d);
+    return (aim_character[d] / 2) * 20 + (aim_character[d] % 2) * 10 + aim_bit[d];
+  endfunction
+
+  function automatic logic [AIM_SPAN*20-1:0] aim_mask(input int unsigned d);
+    logic [AIM_SPAN*20-1:0] mask = '0;
+    for (int unsigned i = 0; i < aim_length[d]; i++) begin
+      if (aim_first_bit(d) + i < AIM_SPAN * 20) mask[aim_first_bit(d)+i] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  for (genvar l = 0; l < NL; l++) begin : g_retry
+    logic [19:0] history_a[AIM_HISTORY];
+    logic [19:0] history_b[AIM_HISTORY];
+    time edges_a[AIM_HISTORY];
+    time edges_b[AIM_HISTORY];
+
+    sdl_tb_flip_check #(
+        .NAME($sformatf("flip check a_to_b lane%0d", l))
+    ) u_check_ab (
+        .rx_clk(rx_clk_b[l]),
+        .rx_data(rx_data_b[l]),
+        .cable_cycles(cable_cycles[0][l]),
+        .bit_offset(cable_offset[0][l]),
+        .invert(cable_invert[0][l]),
+        .landed(flips_landed[0][l]),
+        .missed(flips_missed[0][l])
+    );
+
+    sdl_tb_flip_check #(
+        .NAME($sformatf("flip check b_to_a lane%0d", l))
+    ) u_check_ba (
+        .rx_clk(rx_clk_a[l]),
+        .rx_data(rx_data_a[l]),
+        .cable_cycles(cable_cycles[1][l]),
+        .bit_offset(cable_offset[1][l]),
+        .invert(cable_invert[1][l]),
+        .landed(flips_landed[1][l]),
+        .missed(flips_missed[1][l])
+    );
+
+    always @(posedge clk_a) begin
+      longint unsigned now;
+      int unsigned ahead;
+      now = cable_cycles[0][l];
+      if (u_link_a.aim_hit[l] === 1'b1) begin
+        ahead = cable_delay[0][l] - AIM_HISTORY;
+        g_lane[l].u_cable_ab.flip_burst(ahead, aim_first_bit(0) + cable_offset[0][l],
+                                        aim_length[0]);
+        u_check_ab.expect_line(now + ahead, AIM_SPAN, {
+                               tx_data_a[l], history_a[0], history_a[1], history_a[2]}, aim_mask(0),
+                               edges_a[2]);
+        aimed_flips[0]++;
+      end
+      if (one_way_probe[0] && l == NL - 1) begin
+        one_way_probe[0] = 0;
+        u_check_ab.expect_line(now + cable_delay[0][l], 1, 80'(tx_data_a[l]), '0, $time);
+      end
+      for (int i = AIM_HISTORY - 1; i > 0; i--) begin
+        history_a[i] = history_a[i-1];
+        edges_a[i]   = edges_a[i-1];
+      end
+      history_a[0] = tx_data_a[l];
+      edges_a[0]   = $time;
+    end
+
+    always @(posedge clk_b) begin
+      longint unsigned now;
+      int unsigned ahead;
+      now = cable_cycles[1][l];
+      if (u_link_b.aim_hit[l] === 1'b1) begin
+        ahead = cable_delay[1][l] - AIM_HISTORY;
+        g_lane[l].u_cable_ba.flip_burst(ahead, aim_first_bit(1) + cable_offset[1][l],
+                                        aim_length[1]);
+        u_check_ba.expect_line(now + ahead, AIM_SPAN, {
+                               tx_data_b[l], history_b[0], history_b[1], history_b[2]}, aim_mask(1),
+                               edges_b[2]);
+        aimed_flips[1]++;
+      end
+      if (one_way_probe[1] && l == NL - 1) begin
+        one_way_probe[1] = 0;
+        u_check_ba.expect_line(now + cable_delay[1][l], 1, 80'(tx_data_b[l]), '0, $time);
+      end
+      for (int i = AIM_HISTORY - 1; i > 0; i--) begin
+        history_b[i] = history_b[i-1];
+        edges_b[i]   = edges_b[i-1];
+      end
+      history_b[0] = tx_data_b[l];
+      edges_b[0]   = $time;
+    end
+  end
+
+  always @(posedge clk_a) begin
+    if (rst_n_a === 1'b1 && s_bc_req_a.valid === 1'b1 && s_bc_rsp_a.ready === 1'b1)
+      bc_accept_times[0].push_back($time);
+  end
+
+  always @(posedge clk_b) begin
+    if (rst_n_b === 1'b1 && s_bc_req_b.valid === 1'b1 && s_bc_rsp_b.ready === 1'b1)
+      bc_accept_times[1].push_back($time);
+  end
+
+  // LINK ONE-WAY PROBES
+  sdl_tb_link_probe #(
+      .DP(DP)
+  ) u_link_probe_ab (
+      .tx_clk  (clk_a),
+      .tx_words(u_codec_a.link_tx_words),
+      .tx_valid(u_codec_a.link_tx_valid),
+      .tx_ready(u_codec_a.link_tx_ready),
+      .rx_clk  (clk_b),
+      .rx_words(u_codec_b.link_rx_words),
+      .rx_valid(u_codec_b.link_rx_valid)
+  );
+
+  sdl_tb_link_probe #(
+      .DP(DP)
+  ) u_link_probe_ba (
+      .tx_clk  (clk_b),
+      .tx_words(u_codec_b.link_tx_words),
+      .tx_valid(u_codec_b.link_tx_valid),
+      .tx_ready(u_codec_b.link_tx_ready),
+      .rx_clk  (clk_a),
+      .rx_words(u_codec_a.link_rx_words),
+      .rx_valid(u_codec_a.link_rx_valid)
+  );
+
   // CREDIT INVARIANT
   // First transmissions of a VC, in payload words, never exceed the credit granted by the
   // far end's first FCT transmissions. The check pauses from a core reset until both word
@@ -566,6 +723,101 @@ module sdl_tb_top #(
     end
   end
 
+  // LANE FAULTS AND PORT PROBES
+  // The cable's fault controls are copied in on the falling edge of its transmit clock, so
+  // every lane of one direction sees a request at the same rising edge.
+  bit cable_stuck[ENDS][NL];
+  logic [7:0] cable_replace_type[ENDS][NL];
+  logic [15:0] cable_replace_param[ENDS][NL];
+  int unsigned cable_replace_requests[ENDS][NL];
+  int unsigned cable_replaced[ENDS][NL];
+
+  initial begin
+    for (int d = 0; d < ENDS; d++) begin
+      for (int l = 0; l < NL; l++) begin
+        cable_stuck[d][l] = 0;
+        cable_replace_type[d][l] = '0;
+        cable_replace_param[d][l] = '0;
+        cable_replace_requests[d][l] = 0;
+        cable_replaced[d][l] = 0;
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NL; l++) begin : g_lane_faults
+    always @(negedge clk_a) begin
+      g_lane[l].u_cable_ab.stuck = cable_stuck[0][l];
+      g_lane[l].u_cable_ab.replace_type = cable_replace_type[0][l];
+      g_lane[l].u_cable_ab.replace_param = cable_replace_param[0][l];
+      g_lane[l].u_cable_ab.replace_requests = cable_replace_requests[0][l];
+      cable_replaced[0][l] = g_lane[l].u_cable_ab.replaced;
+    end
+
+    always @(negedge clk_b) begin
+      g_lane[l].u_cable_ba.stuck = cable_stuck[1][l];
+      g_lane[l].u_cable_ba.replace_type = cable_replace_type[1][l];
+      g_lane[l].u_cable_ba.replace_param = cable_replace_param[1][l];
+      g_lane[l].u_cable_ba.replace_requests = cable_replace_requests[1][l];
+      cable_replaced[1][l] = g_lane[l].u_cable_ba.replaced;
+    end
+  end
+
+  // Set while the last word decoded on a lane was neither an INIT word nor LOS or STANDBY,
+  // which is what the far lane takes as proof that this lane is Active.
+  logic [NL-1:0] link_words_a = '0;
+  logic [NL-1:0] link_words_b = '0;
+
+  function automatic bit is_lane_word(input sdl_word_t w);
+    if (!is_cw(w)) return 0;
+    return cw_of(w.data) inside {CW_INIT1, CW_INIT2, CW_INIT3, CW_LOS, CW_STANDBY};
+  endfunction
+
+  always @(posedge clk_a) begin
+    for (int l = 0; l < NL; l++) begin
+      if (tx_en_a[l] !== 1'b1) link_words_a[l] <= 1'b0;
+      else if (word_valid_a[l] === 1'b1 && !word_err_a[l])
+        link_words_a[l] <= !is_lane_word(word_a[l]);
+    end
+  end
+
+  always @(posedge clk_b) begin
+    for (int l = 0; l < NL; l++) begin
+      if (tx_en_b[l] !== 1'b1) link_words_b[l] <= 1'b0;
+      else if (word_valid_b[l] === 1'b1 && !word_err_b[l])
+        link_words_b[l] <= !is_lane_word(word_b[l]);
+    end
+  end
+
+  sdl_tb_port_probe #(
+      .NV(NV),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .CLOCK_PERIOD_PS(CLOCK_PERIOD_PS),
+      .NAME("a_to_b")
+  ) u_probe_ab (
+      .src_clk(clk_a),
+      .s_axis_req(s_axis_req_a),
+      .s_axis_rsp(s_axis_rsp_a),
+      .dst_clk(clk_b),
+      .m_axis_req(m_axis_req_b),
+      .m_axis_rsp(m_axis_rsp_b)
+  );
+
+  sdl_tb_port_probe #(
+      .NV(NV),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .CLOCK_PERIOD_PS(CLOCK_PERIOD_PS),
+      .NAME("b_to_a")
+  ) u_probe_ba (
+      .src_clk(clk_b),
+      .s_axis_req(s_axis_req_b),
+      .s_axis_rsp(s_axis_rsp_b),
+      .dst_clk(clk_a),
+      .m_axis_req(m_axis_req_a),
+      .m_axis_rsp(m_axis_rsp_a)
+  );
+
   // WATCHDOG
   longint unsigned cycle_count = 0;
 
@@ -576,6 +828,57 @@ module sdl_tb_top #(
       finish_test();
     end
   end
+
+  // SCHEDULER MODELS
+  // Each end's arbiter model takes the far end's FCT credit from the far wire monitor.
+  bit arbiter_checks = 0;
+  longint unsigned far_credit_a[MAX_VCS];
+  longint unsigned far_credit_b[MAX_VCS];
+
+  assign far_credit_a = u_link_b.credit_words;
+  assign far_credit_b = u_link_a.credit_words;
+
+  sdl_tb_arbiter_model #(
+      .NL(NL),
+      .NV(NV),
+      .DP(DP),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .NAME("arbiter a")
+  ) u_arbiter_a (
+      .clk(clk_a),
+      .rst_n(rst_n_a),
+      .word_valid(word_valid_a),
+      .word(word_a),
+      .word_err(word_err_a),
+      .s_axis_req(s_axis_req_a),
+      .s_axis_rsp(s_axis_rsp_a),
+      .slot_tick(slot_tick_a),
+      .far_credit(far_credit_a),
+      .far_delay(cable_delay[1][0]),
+      .check_enable(arbiter_checks)
+  );
+
+  sdl_tb_arbiter_model #(
+      .NL(NL),
+      .NV(NV),
+      .DP(DP),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .NAME("arbiter b")
+  ) u_arbiter_b (
+      .clk(clk_b),
+      .rst_n(rst_n_b),
+      .word_valid(word_valid_b),
+      .word(word_b),
+      .word_err(word_err_b),
+      .s_axis_req(s_axis_req_b),
+      .s_axis_rsp(s_axis_rsp_b),
+      .slot_tick(slot_tick_b),
+      .far_credit(far_credit_b),
+      .far_delay(cable_delay[0][0]),
+      .check_enable(arbiter_checks)
+  );
 
   // TEST HELPERS
   task automatic cycles(input int unsigned count);
