@@ -43,6 +43,8 @@ Not yet tested
 - The ``sdl_mac`` unit testbench's cycle model was written with the RTL at hand, so it is
   not an independent model in the sense of the verification plan. The top-level arbiter
   model is independent.
+- CREDIT_VIOLATION and its counters (no testbench far end breaks the credit rule),
+  counter saturation, the same-cycle register cases of :doc:`registers`, and PPROT.
 - Coverage and formal proofs are not set up.
 - ``make test`` simulates the behavioural RAM models only. The RAM wrappers as synthesis
   maps them are checked by ``make synth-ram-check``, which is not part of CI.
@@ -72,6 +74,10 @@ Weaknesses found by reasoning or by unit harnesses
   buffer, because ``tready`` is a register and must leave room for a three-word last
   beat. A slot cut still held in ``sdl_rtx`` lets a later ``SLOT_MASK`` write cut the
   frame in progress.
+- ``sdl_mgmt``: FRAMES_OK counts one for each beat with an accepted frame, so in the large
+  build a broadcast END and another END in the same two-word beat count once (4,403
+  against 4,408 frames in ``counters`` seed 21). FRAMES_RESENT counts a resend when its
+  start word is loaded, so resends dropped by a mask change are included.
 - Up to 16 FCT frames (two per VC) can stand in front of a slot start, against 8 in the
   plan's budget, because a VC with more than 496 words of room announces twice. The slot
   start figure is still within its target.

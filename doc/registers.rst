@@ -117,7 +117,8 @@ UNDERUSE          31:24   W1C     0      bit v: VC v stayed at its maximum past 
 ================  ======  ======  =====  ===================================================
 
 Bits 15:7 are reserved, and OVERUSE and UNDERUSE have only as many bits as the build has
-VCs.
+VCs. Both ends send the DLL-fresh flag at the first link-up after power-up, so PEER_RESET
+is set at both ends then, and the PEER_RESET counter reads 1.
 
 IRQ_ENABLE (0x008)
 
