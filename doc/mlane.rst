@@ -172,6 +172,16 @@ queue, and no abort ALIGN is left pending. A CC column in flight is kept, becaus
 part of the stripe, and the abort ALIGN follows in the next column. The path from
 ``lane_stat`` to ``lane_tx_word`` is therefore combinational in that cycle.
 
+We keep this path combinational because the lane status shows a lane leaving Active only
+in the cycle in which it has left, and that is the strobe cycle itself. A registered
+recall would need to know one cycle earlier that the lane is about to leave, which the
+lane state machine has (its next state) but ``sdl_lane_stat_t`` does not carry. The path
+is the state compare, the mask update, a CRC-8 over the four mask bits (two levels of XOR,
+because the CRC is linear in them) and a 2-to-1 multiplexer in front of the lane word
+register. This path has not been timed on its own by ``make synth``. Carrying the lane's
+next state in ``sdl_lane_stat_t`` would let the column be chosen with the new mask in the
+cycle before the strobe and remove the recall multiplexer.
+
 A change to an empty mask (link down) sends no ALIGN, because the far end rejects an
 ALIGN with an empty mask. Lanes that are still Active carry IDLE and CC columns until the
 mask is not empty again, and the abort ALIGN of that change closes any frame that the
@@ -244,9 +254,18 @@ adds the lane.
 Column check
 ~~~~~~~~~~~~
 
-The reference ALIGN is the head of the lowest reading lane that holds a good ALIGN, or if
-there is none, the lowest other lane holding a good ALIGN that names it. Its mask is the
-reference mask. A column is complete when the reference mask names only lanes below NL and
+The reference ALIGN is the head of the lowest reading lane that holds a good ALIGN. If
+there is none, it is the lowest other lane holding a good ALIGN that names it, and among
+those a lane whose own column is already complete comes first. Its mask is the reference
+mask.
+
+The preference for a complete column matters at link-up. Each lane that joins the far
+transmit mask brings its own abort ALIGN, so the far end sends a few ALIGN columns with
+growing masks, two columns apart (for example 8, then 9, then f). With skew, a late lane
+can still hold the ALIGN of a smaller mask at its head while the early lanes already hold
+the next column. That older column is complete on its own, and it is consumed first. The
+newer column behind it then reaches the head of the late lane while the early lanes still
+keep their copies, well inside their 20 cycles. A column is complete when the reference mask names only lanes below NL and
 every lane it names is Active and holds a good ALIGN with the same mask and the same
 ``abort_frame``. Alignment and the receive mask are taken only from a complete column. In
 every other case the layer keeps the mask and alignment it has.

@@ -109,13 +109,18 @@ module sdl_mlane_rx
 
   // ALIGN COLUMN CHECK
   // The reference is the lowest receive lane holding a good ALIGN, or failing that the
-  // lowest other lane holding one that names it. The column is complete when every lane
-  // the reference mask names holds a good ALIGN with the same mask and abort flag.
+  // lowest other lane holding one that names it, taking first a lane whose own column is
+  // already complete. The column is complete when every lane the reference mask names
+  // holds a good ALIGN with the same mask and abort flag.
+  // At link-up the far end sends one abort ALIGN per lane that joins, a few columns apart.
+  // With skew, a late lane can still hold the ALIGN of a smaller mask while the others
+  // hold the next one, and the older column must go first or it blocks the newer one.
   logic [NL-1:0] reading;  // lanes of the receive mask that deliver
   logic [NL-1:0] stalled;  // Active but silent while other lanes back up
   logic [NL-1:0] stall;
   logic [NL-1:0] good;
   logic [NL-1:0] waiting;  // outside the receive mask, holding an ALIGN that names it
+  logic [NL-1:0] wait_complete;  // waiting, and its own column is complete
   logic [NL-1:0] hold_read;
   logic [NL-1:0] like_read;
   logic [NL-1:0] align_read;
@@ -162,6 +167,21 @@ module sdl_mlane_rx
       end
       if (waiting[l]) begin
         ref_wait_lane = LANE_SEL_W'(l);
+      end
+    end
+    for (int c = NL - 1; c >= 0; c--) begin
+      wait_complete[c] = waiting[c] &&
+          (MAX_LANES'(lane_param[c].mask) & ~MAX_LANES'((1 << NL) - 1)) == '0;
+      for (int l = 0; l < NL; l++) begin
+        if (lane_param[c].mask[l] && !(good[l] && lane_param[l].mask == lane_param[c].mask &&
+                                       lane_param[l].abort_frame == lane_param[c].abort_frame)) begin
+          wait_complete[c] = 1'b0;
+        end
+      end
+    end
+    for (int c = NL - 1; c >= 0; c--) begin
+      if (wait_complete[c]) begin
+        ref_wait_lane = LANE_SEL_W'(c);
       end
     end
     ref_lane = ((good & reading) != '0) ? ref_read_lane : ref_wait_lane;

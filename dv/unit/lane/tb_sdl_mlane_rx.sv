@@ -303,6 +303,78 @@ module tb_sdl_mlane_rx;
     expect_aligned_after(120);
   endtask
 
+  // LINK-UP
+  // Each lane that joins the far transmit mask brings an abort ALIGN with the grown mask,
+  // two columns after the last one. Far lanes not yet Active send INIT3 instead. With skew,
+  // a late lane still holds the ALIGN of a smaller mask when the others hold the next one.
+  localparam int unsigned LINKUP_LAST = 4;  // column of the ALIGN with the full mask
+
+  logic [NL-1:0] adopted[$];
+
+  always @(posedge clk) begin
+    if (rst_n && far_mask_valid) adopted.push_back(far_mask);
+  end
+
+  function automatic sdl_word_t abort_align(logic [NL-1:0] mask);
+    sdl_align_param_t p;
+    p = '0;
+    p.mask = MAX_LANES'(mask);
+    p.abort_frame = 1'b1;
+    return cw_word_crc8(CW_ALIGN, p[7:0]);
+  endfunction
+
+  function automatic void build_linkup_stream(logic [NL-1:0] first, logic [NL-1:0] second);
+    logic [NL-1:0] masks[3];
+    masks = '{first, second, '1};
+    build_stream();
+    for (int l = 0; l < NL; l++) begin
+      for (int unsigned c = 0; c <= LINKUP_LAST; c++) begin
+        if (c % 2 == 1) place_word(l, c, cw_word(CW_IDLE, 16'h0000));
+        else if (masks[c/2][l]) place_word(l, c, abort_align(masks[c/2]));
+        else place_word(l, c, cw_word(CW_INIT3, 16'h0000));
+      end
+    end
+  endfunction
+
+  task automatic scenario_linkup(logic [NL-1:0] first, logic [NL-1:0] second,
+                                 int unsigned delays[NL]);
+    int unsigned saved[NL];
+    test_name = $sformatf(
+        "link-up with masks %b, %b, %b, lane delays %0d %0d %0d %0d cycles",
+        first,
+        second,
+        NL'('1),
+        delays[0],
+        delays[1],
+        delays[2],
+        delays[3]
+    );
+    saved = lane_delay;
+    lane_delay = delays;
+    restart();
+    adopted.delete();
+    build_linkup_stream(first, second);
+    stream_and_drain();
+    lane_delay = saved;
+    check(error_words == 0, $sformatf("%0d error words", error_words));
+    check(disorder_count == 0, $sformatf("%0d words out of order", disorder_count));
+    check(rx_mask == '1, $sformatf("receive mask %b", rx_mask));
+    check(adopted.size() >= 3 && adopted[0] == first && adopted[1] == second && adopted[2] == '1,
+          $sformatf("masks adopted %p", adopted));
+    expect_aligned_after(LINKUP_LAST);
+  endtask
+
+  task automatic scenarios_linkup();
+    int unsigned late_high [NL] = '{0, 5, 11, 16};
+    int unsigned late_low  [NL] = '{16, 11, 5, 0};
+    int unsigned small_skew[NL] = '{0, 2, 4, 6};
+    scenario_linkup(4'b1000, 4'b1001, late_high);
+    scenario_linkup(4'b1000, 4'b1001, small_skew);
+    scenario_linkup(4'b0001, 4'b0011, late_low);
+    scenario_linkup(4'b0110, 4'b0111, late_high);
+    scenario_linkup(4'b1000, 4'b1101, late_high);
+  endtask
+
   // MAIN
   // Every scenario runs with the lanes in two phases and again with skew of up to three
   // words, the damaged lane being the slowest.
@@ -320,6 +392,7 @@ module tb_sdl_mlane_rx;
       scenario_late_with_damaged_control();
       scenario_single_faults();
     end
+    scenarios_linkup();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
