@@ -259,16 +259,20 @@ there is none, it is the lowest other lane holding a good ALIGN that names it, a
 those a lane whose own column is already complete comes first. Its mask is the reference
 mask.
 
+A column is complete when the reference mask names only lanes below NL and every lane it
+names is Active and holds a good ALIGN with the same mask and the same ``abort_frame``.
+Alignment and the receive mask are taken only from a complete column. In every other case
+the layer keeps the mask and alignment it has.
+
 The preference for a complete column matters at link-up. Each lane that joins the far
 transmit mask brings its own abort ALIGN, so the far end sends a few ALIGN columns with
-growing masks, two columns apart (for example 8, then 9, then f). With skew, a late lane
-can still hold the ALIGN of a smaller mask at its head while the early lanes already hold
-the next column. That older column is complete on its own, and it is consumed first. The
+growing masks, one or two columns apart (for example 8, then 9, then f). With skew, a late
+lane can still hold the ALIGN of a smaller mask at its head while the early lanes already
+hold the next column. That older column is complete on its own and is consumed first. The
 newer column behind it then reaches the head of the late lane while the early lanes still
-keep their copies, well inside their 20 cycles. A column is complete when the reference mask names only lanes below NL and
-every lane it names is Active and holds a good ALIGN with the same mask and the same
-``abort_frame``. Alignment and the receive mask are taken only from a complete column. In
-every other case the layer keeps the mask and alignment it has.
+keep their copies, which they do for 20 cycles, enough for 8 words of skew. With the lowest
+waiting lane as the reference instead, its column could not complete, every copy would
+time out, and the link would carry no data until the first periodic ALIGN column.
 
 An ALIGN word with an empty mask is invalid, because the transmitter never sends one. One
 that passes its CRC-8 is a damaged word and is classed like an ALIGN with a bad CRC-8. It
@@ -327,7 +331,9 @@ lane level with the others, where a slip would move the others further ahead.
 Both marks last until the next column action. The receive side testbench
 (``dv/unit/lane/tb_sdl_mlane_rx.sv``) runs an early and a late lane, alone and with each
 of these damaged words, and checks that every data column after the ALIGN column arrives
-whole and in order.
+whole and in order. It also runs link-ups with three abort ALIGN columns of growing
+masks and up to 8 words of skew, and checks that each mask is adopted in turn and every
+data column after the full-mask ALIGN arrives whole.
 
 In a data column the lanes of the receive mask are taken in ascending lane order. Fill
 words are removed. An error word or an ALIGN word in a data column is sent as an error
