@@ -180,7 +180,10 @@ is the state compare, the mask update, a CRC-8 over the four mask bits (two leve
 because the CRC is linear in them) and a 2-to-1 multiplexer in front of the lane word
 register. This path has not been timed on its own by ``make synth``. Carrying the lane's
 next state in ``sdl_lane_stat_t`` would let the column be chosen with the new mask in the
-cycle before the strobe and remove the recall multiplexer.
+cycle before the strobe and remove the recall multiplexer. A lane that still sends the
+column of the strobe at which it leaves Active would remove the recall altogether, at the
+cost of one more word on that lane before its LOS or STANDBY words. Both change interfaces
+outside this layer, so neither is done here.
 
 A change to an empty mask (link down) sends no ALIGN, because the far end rejects an
 ALIGN with an empty mask. Lanes that are still Active carry IDLE and CC columns until the
