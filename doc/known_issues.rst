@@ -10,9 +10,6 @@ Failing tests
 These tests stay in the suite and are listed in the known-failure file beside their test
 list, so they are reported but do not fail ``make test``.
 
-- ``skew`` seed 34 (``+SKEW=3``, ``make test-large``): with the lanes skewed at link-up,
-  the far end accepts no frame after the lanes join until the first periodic ALIGN column,
-  and the link takes one retry episode with no line error.
 - ``bc_latency_window`` seed 57 (``make test-large``): a broadcast accepted while the B
   window of four unacknowledged broadcasts is full waits about one round trip for an ACK,
   375 to 383 cycles against the target of 49. The broadcast port accepts while the window
