@@ -459,12 +459,15 @@ endtask
 
 // LINK ONE-WAY TIMES
 // The retry target's round trip is the sum of the two one-way times from an sdl_rtx output
-// to the far sdl_rrx input, taken from END words matched by their CRC field. The shortest
-// time seen is used, which gives the smaller round trip.
+// to the far sdl_rrx input, taken from data and FCT start words matched by their
+// parameters while traffic flows. The shortest time seen is used, which gives the smaller
+// round trip.
 time link_one_way[ENDS];
 
 task automatic measure_link_one_way();
-  cycles(2 * (cable_delay[0][NL-1] + cable_delay[1][NL-1]) + 200);
+  u_link_probe_ab.restart_window();
+  u_link_probe_ba.restart_window();
+  cycles(2 * (cable_delay[0][NL-1] + cable_delay[1][NL-1]) + 2_000);
   link_one_way[0] = u_link_probe_ab.one_way_min;
   link_one_way[1] = u_link_probe_ba.one_way_min;
   if (u_link_probe_ab.matched == 0 || u_link_probe_ba.matched == 0) begin
@@ -531,9 +534,6 @@ task automatic test_retry_target();
   wait_link_up(50_000, "reset");
   set_retry_bucket();
   measure_one_way();
-  measure_link_one_way();
-  limit = real'(link_one_way[0] + link_one_way[1]) / CLOCK_PERIOD_PS + real'(MAX_FRAME_CYCLES) +
-      64.0;
 
   // Packets of 1023 bytes take 256 words with their EOP, so maximum frames keep ending on
   // beat boundaries.
@@ -545,7 +545,10 @@ task automatic test_retry_target();
   end
   source_gap[1][0] = 80;
   quiet = settle_quiet();
-  cycles(4_000);
+  cycles(2_000);
+  measure_link_one_way();
+  limit = real'(link_one_way[0] + link_one_way[1]) / CLOCK_PERIOD_PS + real'(MAX_FRAME_CYCLES) +
+      64.0;
   for (int p = 0; p < positions; p++) begin
     done = 0;
     for (attempts = 0; attempts < 24 && !done; attempts++) begin
@@ -596,7 +599,7 @@ task automatic test_retry_target();
         tb_error($sformatf("%s: resent frame not delivered", position_name(p)));
         u_score_ab.watch_armed = 0;
       end else begin
-        end_sent = u_link_probe_ab.sent_time(u_link_a.aimed_end_param);
+        end_sent = u_link_probe_ab.end_time(u_link_a.aimed_end_param);
         if (end_sent == 0) tb_error($sformatf("%s: END not found at the sdl_rtx output", position_name(p)));
         latency = real'(u_score_ab.watch_time - end_sent - link_one_way[0]) / CLOCK_PERIOD_PS;
         tb_note($sformatf("%s: delivered %0.1f cycles after the END", position_name(p), latency));
