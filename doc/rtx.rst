@@ -57,6 +57,8 @@ Port                    Dir     Type                  Meaning
 ``fct_take``            out     1 bit                 same cycle: SFCT of ``fct_req`` loaded
 ``bc_req``              in      ``sdl_bc_req_t``      broadcast to send (``delayed`` ignored)
 ``bc_take``             out     1 bit                 same cycle: broadcast accepted
+``bc_room``             out     1 bit                 same cycle: the B window has room next cycle
+``bc_waiting``          in      1 bit                 a broadcast is refused at the port
 ``ack_rx``              in      ``sdl_ack_t``         good ACK received
 ``nack_rx``             in      ``sdl_nack_t``        good NACK received
 ``full_rx``             in      1 bit                 good FULL received, not used here
@@ -160,7 +162,13 @@ Both spaces start at number 0 with polarity 0, and the acknowledged numbers star
 - A broadcast takes the next B number when ``bc_take`` pulses, which needs ``bc_req.valid``,
   ``link_up`` and room in the B window, and no NACK, mask change or DLL reset in the cycle.
 - The D window is full at 63 unacknowledged frames and the B window at 4. A D number counts
-  as unacknowledged from its start word until an ACK or NACK covers it.
+  as unacknowledged from its start word until an ACK or NACK covers it, and a B number
+  from ``bc_take``.
+- ``bc_room`` is set when the B window will have fewer than 4 unacknowledged broadcasts in
+  the next cycle, counting a ``bc_take`` and a B ACK of this cycle, and always in a cycle
+  of ``dll_reset``. ``sdl_vcb`` loads the ready register of its broadcast port from it, so
+  in the codec ``bc_req`` is never offered with the window full. The unit still waits for
+  room when it is, which the unit testbench uses.
 
 Data retry buffer
 -----------------
@@ -212,7 +220,7 @@ The FULL condition holds in a cycle when any of these is true:
 
 - ``grant.valid`` is set and the D window is full or the grant does not fit;
 - ``fct_req.valid`` is set and the D window is full;
-- ``bc_req.valid`` is set and the B window is full;
+- the B window is full and ``bc_req.valid`` or ``bc_waiting`` is set;
 - the main stream is between frames or in an idle frame with no ALIGN, resend, FCT or
   grant waiting, less than 64 words of the data retry buffer are free and at least one D
   frame is unacknowledged;

@@ -47,6 +47,8 @@ Port                      Dir     Type                       Meaning
 ``fct_take``              in      1 bit                      ``fct_req`` accepted
 ``bc_req``                out     ``sdl_bc_req_t``           registered: broadcast to send
 ``bc_take``               in      1 bit                      ``bc_req`` accepted
+``bc_room``               in      1 bit                      the B window has room in the next cycle
+``bc_waiting``            out     1 bit                      registered: a broadcast was refused at the port
 ``rxd_words``             in      DP x ``sdl_word_t``        committed payload words of one VC
 ``rxd_valid``             in      DP bits                    words present, contiguous from word 0
 ``rxd_vc``                in      3 bits                     VC of ``rxd_words``
@@ -193,9 +195,23 @@ and a VC with room of at least 16 words can announce min(31, room / 16) units of
 Broadcasts
 ----------
 
-The transmit port is one register. ``s_bc_rsp.ready`` is high while the register is empty,
-so the port takes at most one broadcast every two cycles. ``bc_req`` shows the broadcast
-with ``delayed`` clear until ``bc_take``.
+The transmit port is one register, and a broadcast held in it counts against the B window
+of ``sdl_rtx``. ``s_bc_rsp.ready`` is a register. It is high in a cycle when, after the
+previous cycle, the register is empty and ``bc_room`` was set, that is fewer than 4
+broadcasts are taken by ``sdl_rtx`` and unacknowledged. The port therefore takes at most
+one broadcast every two cycles, and a broadcast in the register never waits for an ACK. It
+is taken in the cycle after it is accepted, unless the link is down or a NACK, mask change
+or DLL reset is acted on in that cycle. ``bc_req`` shows the broadcast with ``delayed``
+clear until ``bc_take``.
+
+We refuse rather than hold a broadcast behind a full window, because the hold would last
+until the far end's ACK, about one round trip. A far end that is slow to acknowledge,
+over a long cable or with a stalled broadcast sink, therefore holds ``ready`` low here.
+``bc_waiting`` is set in the cycle after a broadcast was offered and refused. ``sdl_rtx``
+sends FULL while it is set and the window is full, so a lost ACK for space B is asked for
+again also while data frames keep the main stream busy.
+
+A broadcast accepted while the link is down stays in the register until the link is up.
 
 Received broadcasts wait in a FIFO of ``BC_FIFO_DEPTH`` + 1 = 5 entries. ``m_bc_req``
 shows the oldest one and keeps it until ``m_bc_rsp.ready``. ``bc_exit`` pulses in the cycle

@@ -181,6 +181,8 @@ module sdl_codec
   logic fct_take;
   sdl_bc_req_t bc_req;
   logic bc_take;
+  logic bc_room;
+  logic bc_waiting;
   sdl_ack_t ack_rx;
   sdl_nack_t nack_rx;
   logic full_rx;
@@ -222,6 +224,8 @@ module sdl_codec
       .fct_take          (fct_take),
       .bc_req            (bc_req),
       .bc_take           (bc_take),
+      .bc_room           (bc_room),
+      .bc_waiting        (bc_waiting),
       .ack_rx            (ack_rx),
       .nack_rx           (nack_rx),
       .full_rx           (full_rx),
@@ -330,6 +334,8 @@ module sdl_codec
       .fct_take          (fct_take),
       .bc_req            (bc_req),
       .bc_take           (bc_take),
+      .bc_room           (bc_room),
+      .bc_waiting        (bc_waiting),
       .rxd_words         (rxd_words),
       .rxd_valid         (rxd_valid),
       .rxd_vc            (rxd_vc),

@@ -42,6 +42,8 @@ module sdl_rtx
     output logic        fct_take,
     input  sdl_bc_req_t bc_req,
     output logic        bc_take,
+    output logic        bc_room,
+    input  logic        bc_waiting,
 
     // rrx
     input  sdl_ack_t      ack_rx,
@@ -247,6 +249,8 @@ module sdl_rtx
       .rst_n        (rst_n),
       .bc_req       (bc_req),
       .bc_take      (bc_take),
+      .room_next    (bc_room),
+      .port_waiting (bc_waiting),
       .enable       (link_up && !abort && !dll_reset),
       .pol          (pol),
       .episode      (episode),

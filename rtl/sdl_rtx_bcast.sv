@@ -14,6 +14,8 @@ module sdl_rtx_bcast
     // broadcast port
     input  sdl_bc_req_t bc_req,
     output logic        bc_take,
+    output logic        room_next,    // the window has room in the next cycle
+    input  logic        port_waiting, // a broadcast was refused at the port
 
     // link state
     input logic enable,  // link up and no abort in this cycle
@@ -60,7 +62,7 @@ module sdl_rtx_bcast
   assign outstanding = next_seq - acked - SEQ_W'(1);
   assign last_taken = next_seq - SEQ_W'(1);
   assign window_full = outstanding >= SEQ_W'(B_WINDOW);
-  assign wait_full = bc_req.valid && window_full;
+  assign wait_full = window_full && (bc_req.valid || port_waiting);
   assign bc_take = bc_req.valid && enable && !window_full;
 
   // The delayed flag of the port is a receive-side field.
@@ -71,6 +73,13 @@ module sdl_rtx_bcast
   assign ack_dist = ack_rx.seq - acked;
   assign ack_ok = ack_rx.valid && ack_rx.space && ack_dist != '0 && ack_dist <= outstanding;
   assign acked_next = ack_ok ? ack_rx.seq : acked;
+
+  // The port's ready register is loaded from this value, which includes the take and the
+  // ACK of this cycle.
+  logic [SEQ_W-1:0] outstanding_next;
+
+  assign outstanding_next = next_seq + SEQ_W'(bc_take) - acked_next - SEQ_W'(1);
+  assign room_next = flush || outstanding_next < SEQ_W'(B_WINDOW);
 
   // RETRY BUFFER
   logic [B_WINDOW-1:0] waited;  // accepted during a retry episode, or sent before a rewind
@@ -253,6 +262,13 @@ module sdl_rtx_bcast
   assert property (@(posedge clk) disable iff (!rst_n)
       read_pending && !rewind && !flush && sent[read_idx] |-> sbf.delayed)
   else $error("sdl_rtx_bcast: broadcast sent again without the delayed flag");
+
+  a_room_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> (outstanding < SEQ_W'(B_WINDOW)) == $past(
+      room_next
+  ))
+  else $error("sdl_rtx_bcast: window room predicted wrongly");
 
   // A frame is built only from an entry inside the window.
   a_fetch_in_window :

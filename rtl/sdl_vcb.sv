@@ -37,6 +37,8 @@ module sdl_vcb
     input  logic                                   fct_take,
     output sdl_bc_req_t                            bc_req,
     input  logic                                   bc_take,
+    input  logic                                   bc_room,
+    output logic                                   bc_waiting,
 
     // frame receiver
     input  sdl_word_t   [  DP-1:0] rxd_words,
@@ -149,6 +151,8 @@ module sdl_vcb
       .s_bc_rsp(s_bc_rsp),
       .bc_req(bc_req),
       .bc_take(bc_take),
+      .bc_room(bc_room),
+      .bc_waiting(bc_waiting),
       .bc_rx(bc_rx),
       .bc_exit(bc_exit),
       .m_bc_req(m_bc_req),

@@ -13,6 +13,8 @@ module sdl_vcb_bc
     output sdl_bc_rsp_t s_bc_rsp,
     output sdl_bc_req_t bc_req,
     input  logic        bc_take,
+    input  logic        bc_room,    // B window has room in the next cycle
+    output logic        bc_waiting, // a broadcast was refused in the last cycle
 
     // receive
     input  sdl_bc_req_t bc_rx,
@@ -55,13 +57,29 @@ module sdl_vcb_bc
   end
 
   // Released one cycle before the rest, so ready is high from the first cycle out of reset.
+  // The held broadcast counts against the B window. The port refuses while the window has
+  // no room for it, because a broadcast held behind a full window waits about one round
+  // trip for an ACK.
   always_ff @(posedge clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= !tx_accept && (bc_take || !hold_q.valid);
+      ready_q <= !tx_accept && (bc_take || !hold_q.valid) && bc_room;
     end
   end
+
+  // refused broadcast, for the FULL condition
+  logic waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= 1'b0;
+    end else begin
+      waiting_q <= s_bc_req.valid && !ready_q;
+    end
+  end
+
+  assign bc_waiting = waiting_q;
 
   always_comb begin
     s_bc_rsp = '0;
@@ -177,6 +195,14 @@ module sdl_vcb_bc
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !ready_q)
   else $error("sdl_vcb_bc: ready high while the port is in reset");
+
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_accept |-> !hold_q.valid)
+  else $error("sdl_vcb_bc: broadcast accepted over a held one");
+
+  a_refuse_without_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !bc_room |=> !ready_q)
+  else $error("sdl_vcb_bc: ready high after the B window reported no room");
 
   a_fifo_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) ((valid_q + 1'b1) & valid_q) == '0)

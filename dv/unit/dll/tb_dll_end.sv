@@ -93,6 +93,8 @@ module tb_dll_end
       .fct_take(fct_take),
       .bc_req(bc_req),
       .bc_take(bc_take),
+      .bc_room(),
+      .bc_waiting(1'b0),
       .ack_rx(ack_rx),
       .nack_rx(nack_rx),
       .full_rx(full_rx),
