@@ -134,18 +134,18 @@ Broadcast ports
 ---------------
 
 A broadcast is 8 bytes and a 7-bit channel, transferred when ``valid`` and ``ready`` are
-both high. Broadcasts are delivered in order, none is lost or duplicated outside a peer
-reset, and the source must hold an offered broadcast stable until it is taken.
+both high. Broadcasts are delivered in order, and the source must hold an offered
+broadcast stable until it is taken.
 
 ``s_bc_rsp.ready`` is a register and does not depend on ``valid``. It is low in the cycle
 after a transfer, and it is high only while fewer than 4 broadcasts of this port (the B
 window) are accepted and not yet acknowledged by the far end, counting one still waiting
 inside the codec. A broadcast is acknowledged only after it has left the far end's
 ``m_bc`` port, so a slow sink there holds back this port, and between peer resets at most
-4 accepted broadcasts are not yet delivered at the far end. Because the port refuses
-instead of holding a broadcast behind a full window, every broadcast accepted while the
-link is up meets the broadcast target (see :doc:`specification`, "Targets"), also during
-a retry.
+4 accepted broadcasts are not yet delivered at the far end. The port refuses rather than
+hold a broadcast behind a full window, so an accepted broadcast never waits for the
+acknowledgment of an earlier one. This keeps it within the broadcast target (see
+:doc:`specification`, "Targets") while the link is up, also during a retry.
 
 PHY interface
 -------------

@@ -422,5 +422,5 @@ underflow, that frames are allocated in number order, that a descriptor is fetch
 for a frame still held, that no broadcast frame starts inside an FCT or idle frame, that
 no idle frame starts while a broadcast is still to be sent, that no NACK, ACK or FULL
 word goes ahead of the ALIGN word of a resend or into a broadcast frame, that a beat holds
-at most one SBF, and that a broadcast already sent is built again only with the delayed
-flag.
+at most one SBF, that a broadcast already sent is built again only with the delayed flag,
+and that ``bc_room`` matches the B window of the next cycle.

@@ -294,5 +294,6 @@ contiguous and full before ``tlast``, that takes stay within the words shown and
 within the words taken, that no take meets a rollback of its VC, that staging, prefetch,
 buffer and FIFO bounds hold, that a commit covers exactly the words taken, that a held EEP
 word never meets an open packet, that no ready signal is high while its buffer is in
-reset, that the FCT request is stable and never announces more than the buffer, and that
-VC numbers on the inputs are built.
+reset, that a broadcast is accepted only into an empty transmit register and never in the
+cycle after ``bc_room`` was low, that the FCT request is stable and never announces more
+than the buffer, and that VC numbers on the inputs are built.
