@@ -404,10 +404,12 @@ task automatic test_slot_timer();
     end
 
     // The odd slot keeps the base period and the even slot after it grows by one cycle a
-    // round, so the next boundary moves through the frames of the even slot.
+    // round, so the next boundary moves through the frames of the even slot. Each pass of
+    // the sweep adds one more cycle, so offsets skipped on one pass are met on another.
     qos_write(0, REG_SLOT_PERIOD, 32'(period));
     while (u_arbiter_a.boundary_slot[$] % 2 == 1) cycles(1);
-    qos_write(0, REG_SLOT_PERIOD, 32'(period + (OFFSET_STEP * round) % SWEEP_CYCLES));
+    qos_write(0, REG_SLOT_PERIOD, 32'(period + (OFFSET_STEP * round + round / SWEEP_STEPS) %
+                                        SWEEP_CYCLES));
 
   end
   tb_note($sformatf("SLOT_STATUS checked %0d times", checked));

@@ -947,8 +947,10 @@ task automatic test_bc_stall_peer_reset();
     tb_error("fewer than four broadcasts waiting at b before the reset");
   bc_enable[0] = 0;
   reset_core(0, 40);
+  // The source keeps offering the broadcast it holds, and the port may take it in the
+  // first cycle after the reset, so the count starts here and not at link-up.
+  sent_after = u_score_ab.bc_stream.sent_count;
   wait_link_up(100_000, "core reset");
-  sent_after   = u_score_ab.bc_stream.sent_count;
   bc_enable[0] = 1;
   repeat (3_000) begin
     @(posedge clk_a);
@@ -956,10 +958,10 @@ task automatic test_bc_stall_peer_reset();
     if (ahead > worst_ahead) worst_ahead = ahead;
   end
   tb_note($sformatf("%0d new broadcasts accepted at a with b's sink stopped", worst_ahead));
-  if (worst_ahead > B_WINDOW + 1)
+  if (worst_ahead > B_WINDOW)
     tb_error(
         $sformatf(
-        "a accepted %0d new broadcasts into a stopped sink, limit %0d", worst_ahead, B_WINDOW + 1));
+        "a accepted %0d new broadcasts into a stopped sink, limit %0d", worst_ahead, B_WINDOW));
   if (worst_ahead < B_WINDOW)
     tb_error($sformatf("a accepted only %0d new broadcasts after the reset", worst_ahead));
   bc_ready[1] = 90;

@@ -40,30 +40,44 @@ register header in `sw/sdl_lnk_regs.h`.
 ## Running
 
 The test command, which `.ci/run` calls, is
-`make lint elab && make -j5 tbs && make test`.
+`make lint elab && make -j8 tbs && make test && make synth-ram-check && make mutants-ci`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, and a check that the generated control word table matches its generator |
 | `make elab` | Yosys reads both builds and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make tbs` | builds the five testbench binaries (run it with `-j5`) |
-| `make test` | the `sdl_lane` unit testbench, the data link layer unit testbench (`sdl_rtx` and `sdl_rrx` back to back) and the top-level tests of two codecs back to back, each in the small and the large build where it applies |
+| `make tbs` | builds the ten testbench binaries (run it with `-j8`) |
+| `make test` | the unit testbenches of `sdl_lane`, the multi-lane receiver, the data link layer (`sdl_rtx` and `sdl_rrx` back to back) and `sdl_mac`, and the top-level tests of two codecs back to back, each in the small and the large build where it applies |
+| `make synth-ram-check` | the RAM wrappers as synthesis maps them, on models of the memory macros |
+| `make mutants-ci` | the mutants of `sdl_lane`, `sdl_rtx`, `sdl_rrx` and `sdl_mac` from `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its test (`make mutants` runs every row) |
+| `make synth`, `make synth-units` | synthesis and timing for ASAP7, and cells per unit (not part of CI) |
 | `make model` | the Murphi models of the retry protocol (needs the `rumur` package, not part of CI) |
 
-Tools used: Verilator 5.052, slang, Yosys with the slang front end, Python 3, and rumur
-for `make model`.
+Tools used: Verilator 5.052, slang, Yosys with the slang front end, eqy, Python 3, the
+OpenROAD flow scripts for `make synth`, and rumur for `make model`.
 
 ## Measured results
 
+The targets are the requirements' figures, measured in the large build by `make test-large`.
+
+| Figure | Measured | Target | Test |
+|---|---|---|---|
+| Latency, last byte accepted to first byte out, idle link, zero-length cable | 31.3 cycles | at most 48 | `latency` |
+| Retry, corrupted frame fully delivered after its END at the far `sdl_rrx`, 100 m cable | RETRY_FIGURE | RETRY_LIMIT | `retry_target` |
+| Broadcast, port acceptance to SBF at the PHY, normal traffic and during a retry | 13 and 20 cycles | 49 | `bc_latency` |
+| Broadcast accepted with the B window full | 383 cycles | 49 | `bc_latency_window` (known failure) |
+| Share of each VC against its reservation, 10,000 frames, one priority | 0.16 % worst | 2 % | `qos_share`, `qos_share_100m` |
+| Slot start, slot boundary to SDF at the PHY, boundary inside a maximum frame | 13 cycles (`slot_tick`), 16 (timer) | 49 | `qos_slot_tick`, `qos_slot_timer` |
+| Payload throughput, four lanes, all VCs saturated, each direction | 18.1 Gb/s | | `throughput` |
+| One VC alone over the 100 m cable (credit-bound) | 13.0 Gb/s | | `throughput_100m` |
+
 | Figure | Large build | Small build | Measured by |
 |---|---|---|---|
-| Standard cells after synthesis | 261,480 | 77,114 | `make synth` |
-| Memory macros | 89 | 19 | `make synth` |
-| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1623 ps | +1844 ps | `make synth` |
-| Worst setup slack on `rx_clk`, same conditions | +2006 ps | +2110 ps | `make synth` |
-| Top-level tests passing | 17 of 18 | 18 of 18 | `make test-large`, `make test-top` |
+| Standard cells after synthesis | 221,658 | 51,657 | `make synth` |
+| Memory macros | 97 | 23 | `make synth` |
+| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1571 ps | +1888 ps | `make synth` |
+| Worst setup slack on `rx_clk`, same conditions | +2027 ps | +2154 ps | `make synth` |
 
-The large build's synthesis figures come from a run made before the last changes to
-`sdl_rtx` (see `doc/implementation.rst`). The four requirement targets (latency, retry,
-broadcast and slot start, share) are not measured yet. `doc/known_issues.rst` lists them,
-the failing tests and what is not yet built or tested.
+The synthesis figures come from runs made before the last changes to `sdl_mlane`, `sdl_rtx`
+and the broadcast port (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
+failing tests and what is not yet built or tested.
