@@ -13,8 +13,8 @@ The unit is built from these modules:
 - ``sdl_vcb_tx`` is one TX buffer: the beat-to-word encoder, the take, commit and rollback
   pointers, and the peer reset discard.
 - ``sdl_vcb_rx`` is one RX buffer: the overflow check and the word-to-beat decoder.
-- ``sdl_vcb_store`` is the word store inside both: staging registers, a single-port RAM
-  (``sdl_ram_1rw``) and a prefetch.
+- ``sdl_vcb_store`` is the word store inside both: a staging ring, a single-port RAM
+  (``sdl_ram_1rw``) and a prefetch ring.
 - ``sdl_vcb_fct`` is the FCT generator.
 - ``sdl_vcb_bc`` holds the transmit broadcast register and the receive broadcast FIFO.
 
@@ -92,6 +92,10 @@ into the VC's RAM. Only full entries are written, so the RAM needs no write mask
 partial entry stays in the staging registers until it fills and can be read from there.
 The RAM port serves one write or one read per cycle. A read goes first unless the staging
 registers could not take another beat, so both sides keep up with DP words per cycle.
+
+The staging registers and the prefetch are circular buffers with their own pointers. A
+word stays in the register it was written to until it leaves, and only the DP head words
+of the prefetch are read through a multiplexer.
 
 The buffer keeps at most ``tx_vc_words`` words accepted and not committed. ``tready`` is
 a register. It is high in a cycle when, after the previous cycle, there is room for one

@@ -1,4 +1,4 @@
-// Word store of one VC buffer: staging registers, single-port RAM and prefetch.
+// Word store of one VC buffer: staging ring, single-port RAM and prefetch ring.
 module sdl_vcb_store
   import sdl_pkg::*;
 #(
@@ -39,9 +39,22 @@ module sdl_vcb_store
   localparam int unsigned ENTRY_ADDR_W = PTR_W - 1 - ENTRY_LG;
   localparam int unsigned FETCH_W = $clog2(ENTRY_WORDS + 1);
   localparam int unsigned FETCH_ROOM = PREFETCH_WORDS - ENTRY_WORDS;
+  localparam int unsigned STAGE_LG = $clog2(STAGE_WORDS);
+  localparam int unsigned STAGE_ENTRIES = STAGE_WORDS / ENTRY_WORDS;
+  localparam int unsigned RING_W = $clog2(PREFETCH_WORDS);
 
   if (DEPTH_WORDS != 2 ** (PTR_W - 1) || ENTRIES < 2) begin : g_depth_check
     $error("sdl_vcb_store: DEPTH_WORDS must be a power of two of at least two entries");
+  end
+
+  // The staging ring is indexed by the low bits of the word pointers.
+  if (STAGE_WORDS != 2 ** STAGE_LG || STAGE_ENTRIES < 2 || STAGE_WORDS > DEPTH_WORDS)
+  begin : g_stage_check
+    $error("sdl_vcb_store: STAGE_WORDS must be a power of two of at least two entries");
+  end
+
+  if (PREFETCH_WORDS < ENTRY_WORDS + DP) begin : g_prefetch_check
+    $error("sdl_vcb_store: PREFETCH_WORDS must hold an entry and a pop");
   end
 
   // STATE
@@ -52,6 +65,8 @@ module sdl_vcb_store
   logic [PTR_W-1:0] ram_ptr_q;  // words written to the RAM, entry aligned
   logic [PTR_W-1:0] fetch_ptr_q;
   logic [PREFETCH_CNT_W-1:0] prefetch_count_q;
+  logic [RING_W-1:0] prefetch_head_q;
+  logic [RING_W-1:0] prefetch_tail_q;
   logic flight_valid_q;
   logic flight_ram_q;
   logic [ENTRY_LG-1:0] flight_offset_q;
@@ -60,7 +75,6 @@ module sdl_vcb_store
   // FETCH DECISION
   logic [PTR_W-1:0] stage_fill;
   logic [PTR_W-1:0] unread;
-  logic [PTR_W-1:0] stage_pos;
   logic [ENTRY_LG-1:0] offset;
   logic [FETCH_W-1:0] entry_room;
   logic [FETCH_W-1:0] fetch_count;
@@ -76,7 +90,6 @@ module sdl_vcb_store
 
   assign stage_fill = write_ptr_q - ram_ptr_q;
   assign unread = write_ptr_q - fetch_ptr_q;
-  assign stage_pos = stage_fill - unread;
   assign offset = fetch_ptr_q[ENTRY_LG-1:0];
   assign entry_room = FETCH_W'(ENTRY_WORDS) - FETCH_W'(offset);
   assign fetch_count = (unread < PTR_W'(entry_room)) ? FETCH_W'(unread) : entry_room;
@@ -95,13 +108,15 @@ module sdl_vcb_store
   assign fetch_go = fetch_want && (from_stage || grant_read);
 
   // RAM
+  sdl_word_t [STAGE_ENTRIES-1:0][ENTRY_WORDS-1:0] stage_entries;
   logic [ENTRY_ADDR_W-1:0] ram_addr;
   logic [ENTRY_WORDS*WORD_W-1:0] ram_wdata;
   logic [ENTRY_WORDS*WORD_W-1:0] ram_rdata;
   sdl_word_t [ENTRY_WORDS-1:0] ram_words;
 
-  assign ram_addr  = grant_write ? ram_ptr_q[PTR_W-2:ENTRY_LG] : fetch_ptr_q[PTR_W-2:ENTRY_LG];
-  assign ram_wdata = stage_q[ENTRY_WORDS-1:0];
+  assign stage_entries = stage_q;
+  assign ram_addr = grant_write ? ram_ptr_q[PTR_W-2:ENTRY_LG] : fetch_ptr_q[PTR_W-2:ENTRY_LG];
+  assign ram_wdata = stage_entries[ram_ptr_q[STAGE_LG-1:ENTRY_LG]];
   assign ram_words = ram_rdata;
 
   sdl_ram_1rw #(
@@ -117,16 +132,13 @@ module sdl_vcb_store
   );
 
   // BYPASS FROM STAGING
+  // Keep a copy of the words fetched from staging, because an append in the same cycle can
+  // reuse their slots when their entry goes to the RAM.
   sdl_word_t [ENTRY_WORDS-1:0] bypass_d;
 
   always_comb begin
     for (int k = 0; k < ENTRY_WORDS; k++) begin
-      bypass_d[k] = '0;
-      for (int s = 0; s < STAGE_WORDS; s++) begin
-        if (PTR_W'(s) == stage_pos + PTR_W'(k)) begin
-          bypass_d[k] = stage_q[s];
-        end
-      end
+      bypass_d[k] = stage_q[fetch_ptr_q[STAGE_LG-1:0]+STAGE_LG'(k)];
     end
   end
 
@@ -147,34 +159,47 @@ module sdl_vcb_store
     end
   end
 
-  // PREFETCH
+  // PREFETCH RING
   logic [PREFETCH_CNT_W-1:0] keep_count;
   logic [PREFETCH_CNT_W-1:0] arrive_count;
+  logic [RING_W-1:0] head_next;
+  logic [RING_W-1:0] tail_next;
+  logic [ENTRY_WORDS-1:0][RING_W-1:0] arrive_slot;
   sdl_word_t [PREFETCH_WORDS-1:0] prefetch_d;
+
+  function automatic logic [RING_W-1:0] slot_add(input logic [RING_W-1:0] slot,
+                                                 input int unsigned step);
+    int unsigned sum;
+    sum = int'(slot) + step;
+    if (sum >= PREFETCH_WORDS) begin
+      sum = sum - PREFETCH_WORDS;
+    end
+    return RING_W'(sum);
+  endfunction
 
   assign keep_count   = prefetch_count_q - PREFETCH_CNT_W'(pop);
   assign arrive_count = flight_valid_q ? PREFETCH_CNT_W'(flight_count_q) : '0;
+  assign head_next    = slot_add(prefetch_head_q, int'(pop));
+  assign tail_next    = slot_add(prefetch_tail_q, int'(arrive_count));
+
+  always_comb begin
+    for (int k = 0; k < ENTRY_WORDS; k++) begin
+      arrive_slot[k] = slot_add(prefetch_tail_q, k);
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < PREFETCH_WORDS; i++) begin
       prefetch_d[i] = prefetch_q[i];
-      if (i < int'(keep_count)) begin
-        for (int s = 0; s < PREFETCH_WORDS; s++) begin
-          if (s == i + int'(pop)) begin
-            prefetch_d[i] = prefetch_q[s];
-          end
-        end
-      end else begin
-        for (int k = 0; k < ENTRY_WORDS; k++) begin
-          if (i == int'(keep_count) + k) begin
-            prefetch_d[i] = fetched[k];
-          end
+      for (int k = 0; k < ENTRY_WORDS; k++) begin
+        if (PREFETCH_CNT_W'(k) < arrive_count && arrive_slot[k] == RING_W'(i)) begin
+          prefetch_d[i] = fetched[k];
         end
       end
     end
   end
 
-  // STAGING
+  // STAGING RING
   logic [STAGE_CNT_W-1:0] stage_count;
   logic [STAGE_CNT_W-1:0] stage_keep;
   sdl_word_t [STAGE_WORDS-1:0] stage_d;
@@ -184,21 +209,13 @@ module sdl_vcb_store
   assign stage_count_next = stage_keep + STAGE_CNT_W'(append_count);
 
   always_comb begin
+    logic [STAGE_LG-1:0] append_offset;
     for (int i = 0; i < STAGE_WORDS; i++) begin
       stage_d[i] = stage_q[i];
-      if (i < int'(stage_keep)) begin
-        if (grant_write) begin
-          for (int s = 0; s < STAGE_WORDS; s++) begin
-            if (s == i + ENTRY_WORDS) begin
-              stage_d[i] = stage_q[s];
-            end
-          end
-        end
-      end else begin
-        for (int k = 0; k <= DP; k++) begin
-          if (i == int'(stage_keep) + k) begin
-            stage_d[i] = append_words[k];
-          end
+      append_offset = STAGE_LG'(i) - write_ptr_q[STAGE_LG-1:0];
+      for (int k = 0; k <= DP; k++) begin
+        if (append_offset == STAGE_LG'(k) && APPEND_W'(k) < append_count) begin
+          stage_d[i] = append_words[k];
         end
       end
     end
@@ -211,6 +228,8 @@ module sdl_vcb_store
       ram_ptr_q <= '0;
       fetch_ptr_q <= '0;
       prefetch_count_q <= '0;
+      prefetch_head_q <= '0;
+      prefetch_tail_q <= '0;
       flight_valid_q <= 1'b0;
       flight_ram_q <= 1'b0;
       flight_offset_q <= '0;
@@ -223,11 +242,15 @@ module sdl_vcb_store
       if (restart) begin
         fetch_ptr_q <= restart_ptr;
         prefetch_count_q <= '0;
+        prefetch_head_q <= '0;
+        prefetch_tail_q <= '0;
       end else begin
         if (fetch_go) begin
           fetch_ptr_q <= fetch_ptr_q + PTR_W'(fetch_count);
         end
         prefetch_count_q <= keep_count + arrive_count;
+        prefetch_head_q  <= head_next;
+        prefetch_tail_q  <= tail_next;
       end
       flight_valid_q <= fetch_go;
       flight_ram_q <= !from_stage;
@@ -246,13 +269,22 @@ module sdl_vcb_store
   end
 
   // OUTPUTS
+  always_comb begin
+    for (int j = 0; j < DP; j++) begin
+      head_words[j] = prefetch_q[slot_add(prefetch_head_q, j)];
+    end
+  end
+
   assign write_ptr  = write_ptr_q;
   assign fetch_ptr  = fetch_ptr_q;
-  assign head_words = prefetch_q[DP-1:0];
   assign head_count = prefetch_count_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [RING_W-1:0] tail_expected;
+
+  assign tail_expected = slot_add(prefetch_head_q, int'(prefetch_count_q));
+
   a_stage_bound :
   assert property (@(posedge clk) disable iff (!rst_n) stage_fill <= PTR_W'(STAGE_WORDS))
   else $error("sdl_vcb_store: staging overrun");
@@ -270,6 +302,11 @@ module sdl_vcb_store
   a_pop_bound :
   assert property (@(posedge clk) disable iff (!rst_n) PREFETCH_CNT_W'(pop) <= prefetch_count_q)
   else $error("sdl_vcb_store: pop beyond prefetch");
+
+  a_prefetch_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prefetch_head_q < RING_W'(PREFETCH_WORDS) && prefetch_tail_q == tail_expected)
+  else $error("sdl_vcb_store: prefetch ring pointers disagree with the count");
 
   a_fetch_behind_write :
   assert property (@(posedge clk) disable iff (!rst_n) unread <= PTR_W'(DEPTH_WORDS))
