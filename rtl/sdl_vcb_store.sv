@@ -116,7 +116,15 @@ module sdl_vcb_store
 
   assign stage_entries = stage_q;
   assign ram_addr = grant_write ? ram_ptr_q[PTR_W-2:ENTRY_LG] : fetch_ptr_q[PTR_W-2:ENTRY_LG];
-  assign ram_wdata = stage_entries[ram_ptr_q[STAGE_LG-1:ENTRY_LG]];
+  always_comb begin
+    ram_wdata = '0;
+    for (int e = 0; e < STAGE_ENTRIES; e++) begin
+      if (ram_ptr_q[STAGE_LG-1:ENTRY_LG] == (STAGE_LG - ENTRY_LG)'(e)) begin
+        ram_wdata = stage_entries[e];
+      end
+    end
+  end
+
   assign ram_words = ram_rdata;
 
   sdl_ram_1rw #(
@@ -132,32 +140,24 @@ module sdl_vcb_store
   );
 
   // BYPASS FROM STAGING
-  // Keep a copy of the words fetched from staging, because an append in the same cycle can
-  // reuse their slots when their entry goes to the RAM.
+  // Keep a copy of the entry fetched from staging, because an append in the same cycle can
+  // reuse its slots when the entry goes to the RAM. The copy is entry aligned like a RAM
+  // read, so both share the offset select into the prefetch.
   sdl_word_t [ENTRY_WORDS-1:0] bypass_d;
 
   always_comb begin
-    for (int k = 0; k < ENTRY_WORDS; k++) begin
-      bypass_d[k] = stage_q[fetch_ptr_q[STAGE_LG-1:0]+STAGE_LG'(k)];
-    end
-  end
-
-  // FETCHED WORDS
-  sdl_word_t [ENTRY_WORDS-1:0] fetched;
-
-  always_comb begin
-    for (int k = 0; k < ENTRY_WORDS; k++) begin
-      fetched[k] = bypass_q[k];
-      if (flight_ram_q) begin
-        fetched[k] = '0;
-        for (int s = 0; s < ENTRY_WORDS; s++) begin
-          if (s == int'(flight_offset_q) + k) begin
-            fetched[k] = ram_words[s];
-          end
-        end
+    bypass_d = '0;
+    for (int e = 0; e < STAGE_ENTRIES; e++) begin
+      if (fetch_ptr_q[STAGE_LG-1:ENTRY_LG] == (STAGE_LG - ENTRY_LG)'(e)) begin
+        bypass_d = stage_entries[e];
       end
     end
   end
+
+  // FETCHED ENTRY
+  sdl_word_t [ENTRY_WORDS-1:0] fetched;
+
+  assign fetched = flight_ram_q ? ram_words : bypass_q;
 
   // PREFETCH RING
   logic [PREFETCH_CNT_W-1:0] keep_count;
@@ -165,6 +165,7 @@ module sdl_vcb_store
   logic [RING_W-1:0] head_next;
   logic [RING_W-1:0] tail_next;
   logic [ENTRY_WORDS-1:0][RING_W-1:0] arrive_slot;
+  logic [ENTRY_WORDS-1:0] arrive_word;
   sdl_word_t [PREFETCH_WORDS-1:0] prefetch_d;
 
   function automatic logic [RING_W-1:0] slot_add(input logic [RING_W-1:0] slot,
@@ -182,18 +183,23 @@ module sdl_vcb_store
   assign head_next    = slot_add(prefetch_head_q, int'(pop));
   assign tail_next    = slot_add(prefetch_tail_q, int'(arrive_count));
 
+  // Word s of the fetched entry goes to the slot s - offset places after the tail.
   always_comb begin
-    for (int k = 0; k < ENTRY_WORDS; k++) begin
-      arrive_slot[k] = slot_add(prefetch_tail_q, k);
+    logic [RING_W-1:0] entry_base;
+    entry_base = slot_add(prefetch_tail_q, PREFETCH_WORDS - int'(flight_offset_q));
+    for (int s = 0; s < ENTRY_WORDS; s++) begin
+      arrive_slot[s] = slot_add(entry_base, s);
+      arrive_word[s] = ENTRY_LG'(s) >= flight_offset_q
+          && PREFETCH_CNT_W'(s) < PREFETCH_CNT_W'(flight_offset_q) + arrive_count;
     end
   end
 
   always_comb begin
     for (int i = 0; i < PREFETCH_WORDS; i++) begin
       prefetch_d[i] = prefetch_q[i];
-      for (int k = 0; k < ENTRY_WORDS; k++) begin
-        if (PREFETCH_CNT_W'(k) < arrive_count && arrive_slot[k] == RING_W'(i)) begin
-          prefetch_d[i] = fetched[k];
+      for (int s = 0; s < ENTRY_WORDS; s++) begin
+        if (arrive_word[s] && arrive_slot[s] == RING_W'(i)) begin
+          prefetch_d[i] = fetched[s];
         end
       end
     end
@@ -271,7 +277,12 @@ module sdl_vcb_store
   // OUTPUTS
   always_comb begin
     for (int j = 0; j < DP; j++) begin
-      head_words[j] = prefetch_q[slot_add(prefetch_head_q, j)];
+      head_words[j] = '0;
+      for (int i = 0; i < PREFETCH_WORDS; i++) begin
+        if (slot_add(prefetch_head_q, j) == RING_W'(i)) begin
+          head_words[j] = prefetch_q[i];
+        end
+      end
     end
   end
 
