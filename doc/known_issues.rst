@@ -7,13 +7,8 @@ built or not yet tested, with its reason.
 Failing tests
 -------------
 
-These tests stay in the suite and are listed in the known-failure file beside their test
-list, so they are reported but do not fail ``make test``.
-
-- ``bc_latency_window`` seed 57 (``make test-large``): a broadcast accepted while the B
-  window of four unacknowledged broadcasts is full waits about one round trip for an ACK,
-  375 to 383 cycles against the target of 49. The broadcast port accepts while the window
-  is full.
+A failing test stays in the suite and is listed in the known-failure file beside its test
+list, so it is reported but does not fail ``make test``. No test is listed at present.
 
 Targets
 -------
@@ -78,5 +73,11 @@ Weaknesses found by reasoning or by unit harnesses
 - Up to 16 FCT frames (two per VC) can stand in front of a slot start, against 8 in the
   plan's budget, because a VC with more than 496 words of room announces twice. The slot
   start figure is still within its target.
-- ``sdl_vcb`` takes 58 % of the large build's standard cells, mostly in the shifting
-  stage registers of its TX buffers (:doc:`implementation`).
+- ``sdl_vcb`` took 58 % of the large build's standard cells, mostly in the multiplexers of
+  the shifting stage and prefetch registers of its VC buffers (:doc:`implementation`).
+  These registers are now rings addressed by pointers, which a plain Yosys count puts at
+  about a third fewer cells per buffer. ``make synth`` and ``make synth-units`` have not
+  been run on that version, so its area and the timing of its new head-word select are
+  not measured.
+- ``sdl_mgmt`` keeps a flip-flop shadow of the slot table for read-back (512 flip-flops and
+  a 64-way multiplexer), which a read port on the table in ``sdl_mac`` could replace.

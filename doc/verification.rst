@@ -301,15 +301,10 @@ watches the ports only.
 Not yet covered
 ~~~~~~~~~~~~~~~
 
-- Error injection beyond single flips: bursts, flips aimed at a given word, lost
-  NACKs, a second error during a resend and the design review cases.
 - Multi-lane: a ppm offset between the lanes of one direction (every lane follows the
   sender's core clock), skew above 8 words, and a lane that fails during the link-up
   handshake.
-- The arbiter's choice of each frame, the slot table and the bandwidth credit limits. The
-  model predicts packet streams, not frame order.
-- The retry, broadcast, slot and share targets are not measured. The latency target is
-  measured by ``latency`` (see `Multi-lane tests`_).
+- The arbiter model checks error-free tests only (see `Scheduler model and tests`_).
 - The reset port checks sample at clock edges only, from the third edge after power-up,
   because a register with an asynchronous reset takes its reset value only at the first
   clock edge when the reset is low from time zero.
@@ -469,9 +464,13 @@ Both targets are measured on the wire and at the ports, in the large build.
   each position of a maximum data frame from A to B (start word, 64 payload words, END),
   and in each character of an ALIGN and of a CC word placed inside such a frame, on one
   lane and on every lane.
-  We take the corrupted frame's END as it leaves A's PHY interface, add the measured one-way
-  time of the slowest lane, and time the beat at B's VC port that completes the resent
-  copy. The limit is the sum of the two measured one-way times plus 33 plus 64 cycles.
+  The round trip is the one the specification defines, the sum of the two one-way times
+  from an ``sdl_rtx`` output to the far ``sdl_rrx`` input. ``sdl_tb_link_probe`` measures
+  them in the same run, while traffic flows, from data and FCT start words matched by
+  their parameters, and the shortest time seen in each direction is used. The corrupted
+  frame's END is found at A's ``sdl_rtx`` output by its CRC field, and its arrival at B's
+  ``sdl_rrx`` is taken as that time plus the one-way time. We time the beat at B's VC port
+  that completes the resent copy against the round trip plus 33 plus 64 cycles.
   Packets of 1,023 bytes keep the maximum frames on beat boundaries, and only frames whose
   last word completes a beat are measured, because a beat shared with the next frame of
   the VC leaves the port only when that frame arrives.
@@ -494,36 +493,30 @@ Both targets are measured on the wire and at the ports, in the large build.
      - Limit
      - Make target
    * - Retry, worst of the 66 frame positions
-     - 447.2 cycles after the END, error in payload word 63
-     - 423.5 (326.5 + 33 + 64)
+     - 439 cycles after the END, error in payload word 63
+     - 454 (357 + 33 + 64)
      - ``make test-large``
    * - Retry, worst of the 16 ALIGN and CC positions
-     - 445.2 cycles
-     - 423.5
+     - 434 cycles
+     - 454
      - ``make test-large``
    * - Broadcast, normal traffic
      - 13 cycles
      - 49
      - ``make test-large``
    * - Broadcast, during a retry
-     - 19 cycles
+     - 20 cycles
      - 49
      - ``make test-large``
    * - Broadcast, B window full
-     - 383 cycles
+     - 14 cycles
      - 49
      - ``make test-large``
 
-The retry figure is over its limit at 56 of the 82 positions, and ``retry_target`` and
-``bc_latency_window`` are listed in ``known_fail_large.list``. The retry latency grows
-with the position of the error by about one frame time, from 413 to 415 cycles for errors
-in the first words of the frame, because a later error sends the NACK later. Our
-one-way times run from PHY pin to PHY pin, so the round trip leaves out the transmit and
-receive pipelines of the lanes and the multi-lane layer in both directions, while the
-corrupted END is taken at the far PHY input rather than at ``sdl_rrx``. The plan's budget
-counts the round trip from an ``sdl_rtx`` output to the far ``sdl_rrx`` input. Which of the
-two the target means has to be settled in the specification. A full B window holds a
-broadcast that the port has accepted for about one round trip.
+Every position is within its limit. The retry latency grows with the position of the
+error by about one frame time, because a later error sends the NACK later. With the B
+window full the port refuses further broadcasts, so an accepted broadcast never waits for
+an ACK.
 
 Limits of these tests
 ~~~~~~~~~~~~~~~~~~~~~

@@ -63,9 +63,9 @@ The targets are the requirements' figures, measured in the large build by `make 
 | Figure | Measured | Target | Test |
 |---|---|---|---|
 | Latency, last byte accepted to first byte out, idle link, zero-length cable | 31.3 cycles | at most 48 | `latency` |
-| Retry, corrupted frame fully delivered after its END at the far `sdl_rrx`, 100 m cable | RETRY_FIGURE | RETRY_LIMIT | `retry_target` |
+| Retry, corrupted frame fully delivered after its END at the far `sdl_rrx`, 100 m cable | 439 cycles worst | 454 (round trip 357 + 33 + 64) | `retry_target` |
 | Broadcast, port acceptance to SBF at the PHY, normal traffic and during a retry | 13 and 20 cycles | 49 | `bc_latency` |
-| Broadcast accepted with the B window full | 383 cycles | 49 | `bc_latency_window` (known failure) |
+| Broadcast, port offered every cycle so the B window fills | 14 cycles | 49 | `bc_latency_window` |
 | Share of each VC against its reservation, 10,000 frames, one priority | 0.16 % worst | 2 % | `qos_share`, `qos_share_100m` |
 | Slot start, slot boundary to SDF at the PHY, boundary inside a maximum frame | 13 cycles (`slot_tick`), 16 (timer) | 49 | `qos_slot_tick`, `qos_slot_timer` |
 | Payload throughput, four lanes, all VCs saturated, each direction | 18.1 Gb/s | | `throughput` |
@@ -78,6 +78,8 @@ The targets are the requirements' figures, measured in the large build by `make 
 | Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1571 ps | +1888 ps | `make synth` |
 | Worst setup slack on `rx_clk`, same conditions | +2027 ps | +2154 ps | `make synth` |
 
-The synthesis figures come from runs made before the last changes to `sdl_mlane`, `sdl_rtx`
-and the broadcast port (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
+The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
+`sdl_rrx` input, measured in the same run. The synthesis figures come from runs made before
+the last changes to `sdl_mlane`, `sdl_rtx`, `sdl_vcb` and the broadcast port (see
+`doc/implementation.rst`). `doc/known_issues.rst` lists the
 failing tests and what is not yet built or tested.
