@@ -54,9 +54,9 @@ is listed in :doc:`known_issues`.
      - requirement miss
      - Broadcast frames nest inside data frames between any two words, skipped by the
        data CRC and word count. The B window is 4.
-     - ``bc_latency`` (``make test-large``), normal traffic and retries with the NACK late
-       in a maximum frame and four broadcasts unacknowledged; ``bc_latency_window`` fails
-       (:doc:`known_issues`)
+     - ``bc_latency`` and ``bc_latency_window`` (``make test-large``), normal traffic,
+       retries with the NACK late in a maximum frame and four broadcasts unacknowledged, and
+       a port offered every cycle so that the B window fills
    * - DR-5
      - A slot boundary falls just after another VC's maximum frame starts. That frame,
        ACKs inside it, a broadcast, eight FCTs and the regrant put the slot VC's SDF at
