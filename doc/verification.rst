@@ -1061,7 +1061,7 @@ compared with the original module by eqy, and ``dv/mutants/waived.tsv`` holds th
 rows with their reasons (at most two).
 
 CI runs the rows of ``sdl_lane``, ``sdl_rtx``, ``sdl_rrx`` and ``sdl_mac``
-(``make mutants-ci``). In the run on a clean clone, 14 of those 18 were killed (six of them
+(``make mutants-ci``). In the run on a clean clone, 15 of those 18 were killed (six of them
 by an assertion in the mutated unit), m03 was shown equivalent by eqy, and m09 and m24
 are waived: m09 changes hold words that are never read, and m24 differs only when BW_MIN
 is not below BW_MAX, which the register description forbids. The rows of ``sdl_mlane``,
