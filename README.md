@@ -46,7 +46,7 @@ The test command, which `.ci/run` calls, is
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, and a check that the generated control word table matches its generator |
 | `make elab` | Yosys reads both builds and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make tbs` | builds the ten testbench binaries (run it with `-j8`) |
+| `make tbs` | builds the eight testbench binaries (run it with `-j8`) |
 | `make test` | the unit testbenches of `sdl_lane`, the multi-lane receiver, the data link layer (`sdl_rtx` and `sdl_rrx` back to back) and `sdl_mac`, and the top-level tests of two codecs back to back, each in the small and the large build where it applies |
 | `make synth-ram-check` | the RAM wrappers as synthesis maps them, on models of the memory macros |
 | `make mutants-ci` | the mutants of `sdl_lane`, `sdl_rtx`, `sdl_rrx` and `sdl_mac` from `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its test (`make mutants` runs every row) |
