@@ -17,8 +17,10 @@ Testbench
    * - File
      - Contents
    * - ``dv/tb/sdl_tb_top.sv``
-     - the two codecs, clocks and resets, all models, the checks that span both ends and
-       the tests, selected with ``+TEST=name`` and seeded with ``+SEED=n``
+     - the two codecs, clocks and resets, all models and the checks that span both ends
+   * - ``dv/tests/*_tests.svh``
+     - the tests, one file per group (link, retry, lane, QoS, management), included in
+       the top and selected with ``+TEST=name`` and seeded with ``+SEED=n``
    * - ``dv/tb/sdl_tb_pkg.sv``
      - error count, seeded random generator, packet and broadcast streams with their
        matching rules, 8b/10b tables, CRC-16 and CRC-8
