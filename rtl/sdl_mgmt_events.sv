@@ -5,7 +5,8 @@ module sdl_mgmt_events
 #(
     parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
     localparam int unsigned NL = CFG.num_lanes,
-    localparam int unsigned NV = CFG.num_vcs
+    localparam int unsigned NV = CFG.num_vcs,
+    localparam int unsigned DP = CFG.dp_words
 ) (
     input logic clk,
     input logic rst_n,
@@ -115,7 +116,7 @@ module sdl_mgmt_events
     irq_source.link_up          = link_stat.link_up && !link_up_q;
     irq_source.link_down        = !link_stat.link_up && link_up_q;
     irq_source.peer_reset       = link_stat.ev_peer_reset;
-    irq_source.retry            = rtx_ev.ev_episode || rrx_ev.ev_episode;
+    irq_source.retry            = rtx_ev.ev_episode || rrx_ev.ev_episode != '0;
     irq_source.lane_fault       = |lane_fault;
     irq_source.credit_violation = |vcb_ev.ev_rx_overflow;
     irq_source.frames_lost      = link_step[CNT_FRAMES_LOST] != '0 || link_step[CNT_BC_LOST] != '0;
@@ -140,6 +141,24 @@ module sdl_mgmt_events
   a_defined_only :
   assert property (@(posedge clk) disable iff (!rst_n) (irq_status & ~irq_defined(NV)) == '0)
   else $error("sdl_mgmt_events: interrupt status bit outside the defined set");
+
+  // A beat ends at most one frame per word, and a lane column holds at most one D frame
+  // END in two words.
+  a_frames_ok_step :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(link_step[CNT_FRAMES_OK]) <= DP)
+  else $error("sdl_mgmt_events: more accepted frames than words in a beat");
+
+  a_frames_resent_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(link_step[CNT_FRAMES_RESENT]) <= (NL + 1) / 2)
+  else $error("sdl_mgmt_events: more resent frames than a lane column can end");
+
+  a_receive_error_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(link_step[CNT_CRC_ERR]) <= DP && 32'(link_step[CNT_SEQ_ERR]) <= DP
+      && 32'(link_step[CNT_FRAME_ERR]) <= DP && 32'(link_step[CNT_CODE_ERR]) <= DP + 1
+      && 32'(link_step[CNT_RETRY_RX]) <= DP + 1)
+  else $error("sdl_mgmt_events: receive error step beyond the words of a beat");
 `endif
 
 endmodule

@@ -6,17 +6,19 @@ module sdl_mlane_tx
     localparam int unsigned NL = CFG.num_lanes,
     localparam int unsigned DP = CFG.dp_words
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  sdl_word_t [DP-1:0] tx_words,
-    input  logic      [DP-1:0] tx_valid,
-    output logic               tx_ready,
-    input  logic      [NL-1:0] lane_active,
-    input  logic      [NL-1:0] tx_mask,
-    input  logic      [NL-1:0] tx_mask_next,
-    input  logic               mask_update,
-    output logic               tx_strobe,
-    output sdl_word_t [NL-1:0] lane_tx_word
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  sdl_word_t [        DP-1:0] tx_words,
+    input  logic      [        DP-1:0] tx_valid,
+    input  logic      [        DP-1:0] tx_resend_end,
+    output logic                       tx_ready,
+    input  logic      [        NL-1:0] lane_active,
+    input  logic      [        NL-1:0] tx_mask,
+    input  logic      [        NL-1:0] tx_mask_next,
+    input  logic                       mask_update,
+    output logic                       tx_strobe,
+    output sdl_word_t [        NL-1:0] lane_tx_word,
+    output logic      [EV_COUNT_W-1:0] resend_end_sent
 );
 
   // PARAMETERS
@@ -238,6 +240,47 @@ module sdl_mlane_tx
     end
   end
 
+  // RESEND END MARKS
+  // Marks travel with their words through the queue and the column, so an END dropped at a
+  // mask change or by a recall is not counted as sent.
+  logic [ QUEUE_WORDS-1:0] queue_mark;
+  logic [MERGED_WORDS-1:0] merged_mark;
+  logic [MERGED_WORDS-1:0] beat_mark_placed;
+  logic [  EV_COUNT_W-1:0] column_marks;
+  logic [  EV_COUNT_W-1:0] column_marks_q;
+  logic [          DP-1:0] beat_mark;
+
+  always_comb begin
+    beat_mark = tx_ready ? tx_resend_end & tx_valid : '0;
+    beat_mark_placed = MERGED_WORDS'(beat_mark) << count;
+    for (int j = 0; j < MERGED_WORDS; j++) begin
+      merged_mark[j] = beat_mark_placed[j];
+      if (j < QUEUE_WORDS && j < int'(count)) begin
+        merged_mark[j] = queue_mark[j];
+      end
+    end
+    column_marks = '0;
+    for (int i = 0; i < NL; i++) begin
+      if (column == COL_DATA && i < int'(take)) begin
+        column_marks = column_marks + EV_COUNT_W'(merged_mark[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_mark     <= '0;
+      column_marks_q <= '0;
+    end else begin
+      queue_mark <= QUEUE_WORDS'(merged_mark >> take);
+      if (build) begin
+        column_marks_q <= column_marks;
+      end
+    end
+  end
+
+  assign resend_end_sent = tx_strobe && !recall ? column_marks_q : '0;
+
   // COLUMN OUTPUT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,6 +375,20 @@ module sdl_mlane_tx
   assert property (@(posedge clk) disable iff (!rst_n)
     tx_strobe && flight_data && !recall |-> (flight_mask & ~lane_active) == '0)
   else $error("sdl_mlane_tx: data column sent while a lane of its mask left Active");
+
+  a_resend_mark_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (tx_resend_end & ~tx_valid) == '0)
+  else $error("sdl_mlane_tx: resend mark on an empty word slot");
+
+  // Every END of a D frame follows its own start word, so a column holds at most one in two.
+  a_resend_marks_per_column :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(column_marks) <= (NL + 1) / 2)
+  else $error("sdl_mlane_tx: more resent frame ENDs than a column can hold");
+
+  a_resend_sent_at_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resend_end_sent != '0 |-> tx_strobe && flight_data && !recall)
+  else $error("sdl_mlane_tx: resent frame END counted outside a data column");
 
   a_cc_next :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -39,6 +39,7 @@ package sdl_pkg;
   localparam int unsigned LANE_W = 2;
   localparam int unsigned VC_W = 3;
   localparam int unsigned SEQ_W = 7;
+  localparam int unsigned EV_COUNT_W = 3;  // events of one kind in one cycle
   localparam int unsigned CHANNEL_W = 7;
   localparam int unsigned MULT_W = 5;
   localparam int unsigned PRIO_W = 3;
@@ -257,7 +258,7 @@ package sdl_pkg;
   typedef struct packed {
     logic ev_nack_rx;  // pulses
     logic ev_episode;  // resend started
-    logic ev_frame_resent;
+    logic [EV_COUNT_W-1:0] ev_frame_resent;  // resent frames whose END reached the lanes
     logic ev_full_tx;
     logic ev_lost_valid;  // frames flushed by a peer reset
     logic [SEQ_W-1:0] lost_frames;
@@ -265,14 +266,14 @@ package sdl_pkg;
 
   // DATA LINK, RECEIVE SIDE
   typedef struct packed {
-    logic ev_crc_err;    // pulses
-    logic ev_seq_err;
-    logic ev_frame_err;
-    logic ev_code_err;   // error word from the lanes, stripe errors included
-    logic ev_nack_tx;
-    logic ev_episode;    // receiver started a retry episode
+    logic [EV_COUNT_W-1:0] ev_crc_err;  // counts in the beat
+    logic [EV_COUNT_W-1:0] ev_seq_err;
+    logic [EV_COUNT_W-1:0] ev_frame_err;
+    logic [EV_COUNT_W-1:0] ev_code_err;  // error words from the lanes, stripe errors included
+    logic ev_nack_tx;  // pulses
+    logic [EV_COUNT_W-1:0] ev_episode;  // receiver started a retry episode
     logic ev_full_rx;
-    logic ev_frame_ok;
+    logic [EV_COUNT_W-1:0] ev_frame_ok;
   } sdl_rrx_ev_t;
 
   // receive side to transmit side

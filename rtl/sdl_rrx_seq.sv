@@ -25,6 +25,7 @@ module sdl_rrx_seq
 );
 
   typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [EV_COUNT_W-1:0] count_t;
 
   // The space index is the space bit of an ACK word.
   localparam int unsigned SPACE_D = 0;
@@ -100,15 +101,18 @@ module sdl_rrx_seq
   state_t       state_d;
 
   // EVENTS OF THE BEAT
+  // Errors and accepted frames are counted, because a two-word beat can hold two of a kind.
   logic         episode_start;
   logic         episode_end;
   logic         repeat_wanted;
   logic         word_err;
   logic         end_err;
-  logic         crc_err;
-  logic         seq_err;
-  logic         frame_err;
-  logic         code_err;
+  count_t       episodes;
+  count_t       crc_errors;
+  count_t       seq_errors;
+  count_t       frame_errors;
+  count_t       code_errors;
+  count_t       accepts;
   logic         accepted;
   sdl_fct_t     fct_d;
   sdl_rrx_ev_t  ev_d;
@@ -129,33 +133,35 @@ module sdl_rrx_seq
     repeat_wanted = 1'b0;
     word_err = 1'b0;
     end_err = 1'b0;
-    crc_err = 1'b0;
-    seq_err = 1'b0;
-    frame_err = 1'b0;
-    code_err = 1'b0;
-    accepted = 1'b0;
+    episodes = '0;
+    crc_errors = '0;
+    seq_errors = '0;
+    frame_errors = '0;
+    code_errors = '0;
+    accepts = '0;
     accept_data = '0;
     accept_bc = '0;
     fct_d = '0;
 
     // A link that came up again without a peer reset counts as one error.
     if (act_restart) begin
-      code_err = 1'b1;
+      code_errors = code_errors + 1'b1;
       if (!state_d.episode) begin
         state_d.pol     = !state_d.pol;
         state_d.episode = 1'b1;
         episode_start   = 1'b1;
+        episodes        = episodes + 1'b1;
       end else begin
         repeat_wanted = 1'b1;
       end
     end
 
     for (int j = 0; j < DP; j++) begin
-      word_err  = act[j].err_code || act[j].err_frame || act[j].err_crc8;
-      end_err   = 1'b0;
-      code_err  = code_err || act[j].err_code;
-      frame_err = frame_err || act[j].err_frame;
-      crc_err   = crc_err || act[j].err_crc8;
+      word_err     = act[j].err_code || act[j].err_frame || act[j].err_crc8;
+      end_err      = 1'b0;
+      code_errors  = code_errors + count_t'(act[j].err_code);
+      frame_errors = frame_errors + count_t'(act[j].err_frame);
+      crc_errors   = crc_errors + count_t'(act[j].err_crc8);
 
       // ENDs of both spaces, at most one per word
       for (int s = 0; s < 2; s++) begin
@@ -172,14 +178,14 @@ module sdl_rrx_seq
             state_d.episode
         ))
           END_CRC_ERR: begin
-            crc_err = 1'b1;
+            crc_errors = crc_errors + 1'b1;
             end_err = 1'b1;
           end
           END_REPEAT: begin
             repeat_wanted = 1'b1;
           end
           END_POL_ERR: begin
-            seq_err = 1'b1;
+            seq_errors = seq_errors + 1'b1;
             end_err = 1'b1;
           end
           END_CURRENT: begin
@@ -188,7 +194,7 @@ module sdl_rrx_seq
             if (frame_end.kind == FRAME_IDLE) begin
               // a trailing frame was lost if the sender's last numbers differ from ours
               if (sif.last_d != state_d.last[SPACE_D] || sif.last_b != state_d.last[SPACE_B]) begin
-                seq_err = 1'b1;
+                seq_errors = seq_errors + 1'b1;
                 end_err = 1'b1;
               end
             end else begin
@@ -197,7 +203,7 @@ module sdl_rrx_seq
               ))
                 SEQ_ACCEPT: begin
                   state_d.last[s] = state_d.last[s] + 1'b1;
-                  accepted = 1'b1;
+                  accepts = accepts + 1'b1;
                   if (s == SPACE_B) begin
                     accept_bc[j] = 1'b1;
                   end else if (frame_end.kind == FRAME_DATA) begin
@@ -209,7 +215,7 @@ module sdl_rrx_seq
                   end
                 end
                 SEQ_ERROR: begin
-                  seq_err = 1'b1;
+                  seq_errors = seq_errors + 1'b1;
                   end_err = 1'b1;
                 end
                 default: ;
@@ -225,8 +231,10 @@ module sdl_rrx_seq
         state_d.pol     = !state_d.pol;
         state_d.episode = 1'b1;
         episode_start   = 1'b1;
+        episodes        = episodes + 1'b1;
       end
     end
+    accepted = accepts != '0;
 
     // ACK AND NACK REQUESTS
     // ack_sent refers to the request shown in the same cycle, so the number shown then is the
@@ -260,14 +268,14 @@ module sdl_rrx_seq
     ack_req_d.nack_pol = state_d.pol;
     ack_req_d.nack_last_d = state_d.last[SPACE_D];
 
-    ev_d.ev_crc_err = crc_err;
-    ev_d.ev_seq_err = seq_err;
-    ev_d.ev_frame_err = frame_err;
-    ev_d.ev_code_err = code_err;
+    ev_d.ev_crc_err = crc_errors;
+    ev_d.ev_seq_err = seq_errors;
+    ev_d.ev_frame_err = frame_errors;
+    ev_d.ev_code_err = code_errors;
     ev_d.ev_nack_tx = ack_sent.nack;
-    ev_d.ev_episode = episode_start;
+    ev_d.ev_episode = episodes;
     ev_d.ev_full_rx = full_rx;
-    ev_d.ev_frame_ok = accepted;
+    ev_d.ev_frame_ok = accepts;
   end
 
   // REGISTERS
@@ -304,7 +312,7 @@ module sdl_rrx_seq
 
   a_nack_on_episode :
   assert property (@(posedge clk) disable iff (!rst_n || dll_reset)
-      ev.ev_episode |-> ack_req.nack_pending)
+      ev.ev_episode != '0 |-> ack_req.nack_pending)
   else $error("sdl_rrx_seq: episode without a NACK request");
 
   a_no_accept_in_episode :
@@ -324,6 +332,23 @@ module sdl_rrx_seq
   assert property (@(posedge clk) disable iff (!rst_n || dll_reset)
       bc_exit |-> state_q.exit_b != state_q.last[SPACE_B])
   else $error("sdl_rrx_seq: broadcast exit without an accepted broadcast");
+
+  // Each word ends at most one frame and carries at most one error of a kind, and a restart
+  // adds one code error and one episode.
+  a_accepts_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(accepts) <= DP)
+  else $error("sdl_rrx_seq: more accepted frames than words in the beat");
+
+  a_errors_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(crc_errors) <= DP && 32'(seq_errors) <= DP && 32'(frame_errors) <= DP
+      && 32'(code_errors) <= DP + 1)
+  else $error("sdl_rrx_seq: more errors of one kind than words in the beat");
+
+  a_episodes_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(episodes) <= DP + 1 && episode_start == (episodes != '0))
+  else $error("sdl_rrx_seq: episode count does not match the episode starts");
 
   for (genvar j = 0; j < DP; j++) begin : g_checks
     a_one_end_per_word :

@@ -12,12 +12,14 @@ module sdl_rtx
     input logic rst_n,
 
     // multi-lane
-    output sdl_word_t [DP-1:0] tx_words,
-    output logic      [DP-1:0] tx_valid,
-    input  logic               tx_ready,
-    input  logic               mask_change,
-    input  logic               link_up,
-    input  logic               dll_reset,
+    output sdl_word_t [        DP-1:0] tx_words,
+    output logic      [        DP-1:0] tx_valid,
+    output logic      [        DP-1:0] tx_resend_end,    // END word of a resent frame
+    input  logic                       tx_ready,
+    input  logic                       mask_change,
+    input  logic      [EV_COUNT_W-1:0] resend_end_sent,  // such ENDs placed on the lanes
+    input  logic                       link_up,
+    input  logic                       dll_reset,
 
     // mac
     input  sdl_grant_t                  grant,
@@ -95,6 +97,7 @@ module sdl_rtx
   // SCHEDULER TO BEAT ASSEMBLY
   sdl_word_t       [      DP-1:0] main_words;
   logic            [      DP-1:0] main_valid;
+  logic            [      DP-1:0] main_resend_end;
   logic                           align_pending;
   logic                           full_cond;
   logic                           bcast_nest_ok;
@@ -130,6 +133,7 @@ module sdl_rtx
       .nack_pol          (nack_rx.pol),
       .main_words        (main_words),
       .main_valid        (main_valid),
+      .main_resend_end   (main_resend_end),
       .align_pending     (align_pending),
       .full_cond         (full_cond),
       .bcast_nest_ok     (bcast_nest_ok),
@@ -158,6 +162,7 @@ module sdl_rtx
       .b_busy            (b_busy),
       .b_wait_full       (b_wait_full),
       .b_outstanding     (b_outstanding),
+      .resend_end_sent   (resend_end_sent),
       .ev                (ev)
   );
 
@@ -165,29 +170,31 @@ module sdl_rtx
   sdl_rtx_beat #(
       .CFG(CFG)
   ) u_beat (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tx_words     (tx_words),
-      .tx_valid     (tx_valid),
-      .tx_ready     (tx_ready),
-      .mask_change  (mask_change),
-      .link_up      (link_up),
-      .dll_reset    (dll_reset),
-      .ack_req      (ack_req),
-      .ack_sent     (ack_sent),
-      .abort        (abort),
-      .align_pending(align_pending),
-      .full_cond    (full_cond),
-      .bcast_nest_ok(bcast_nest_ok),
-      .main_words   (main_words),
-      .main_valid   (main_valid),
-      .load         (load),
-      .main_count   (main_count),
-      .full_sent    (full_sent),
-      .bw_words     (bw_words),
-      .bw_count     (bw_count),
-      .bw_phase     (bw_phase),
-      .bw_pop       (bw_pop)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tx_words       (tx_words),
+      .tx_valid       (tx_valid),
+      .tx_resend_end  (tx_resend_end),
+      .tx_ready       (tx_ready),
+      .mask_change    (mask_change),
+      .link_up        (link_up),
+      .dll_reset      (dll_reset),
+      .ack_req        (ack_req),
+      .ack_sent       (ack_sent),
+      .abort          (abort),
+      .align_pending  (align_pending),
+      .full_cond      (full_cond),
+      .bcast_nest_ok  (bcast_nest_ok),
+      .main_words     (main_words),
+      .main_valid     (main_valid),
+      .main_resend_end(main_resend_end),
+      .load           (load),
+      .main_count     (main_count),
+      .full_sent      (full_sent),
+      .bw_words       (bw_words),
+      .bw_count       (bw_count),
+      .bw_phase       (bw_phase),
+      .bw_pop         (bw_pop)
   );
 
   // DATA AND FCT RETRY

@@ -44,6 +44,7 @@ module sdl_rtx_frame
     // beat assembly
     output sdl_word_t [DP-1:0] main_words,
     output logic      [DP-1:0] main_valid,
+    output logic      [DP-1:0] main_resend_end,  // END word of a resent frame
     output logic               align_pending,
     output logic               full_cond,
     output logic               bcast_nest_ok,
@@ -80,6 +81,9 @@ module sdl_rtx_frame
     input logic             b_busy,
     input logic             b_wait_full,
     input logic [SEQ_W-1:0] b_outstanding,
+
+    // resent frames whose END word the multi-lane layer placed on the lanes
+    input logic [EV_COUNT_W-1:0] resend_end_sent,
 
     output sdl_rtx_ev_t ev
 );
@@ -262,6 +266,7 @@ module sdl_rtx_frame
       main_end[k] = 1'b0;
       main_take[k] = 1'b0;
       main_resend[k] = 1'b0;
+      main_resend_end[k] = 1'b0;
       if (state.resend) begin
         source_ok   = 32'(rs_count) > source_index;
         source_word = rs_words[source_index[IDX_W-1:0]];
@@ -301,8 +306,9 @@ module sdl_rtx_frame
           PH_END: begin
             main_words[k] = cw_word(CW_END, state.crc);
             main_valid[k] = 1'b1;
-            main_end[k]   = 1'b1;
-            state.phase   = PH_NONE;
+            main_end[k] = 1'b1;
+            main_resend_end[k] = state.resend;
+            state.phase = PH_NONE;
           end
         endcase
       end
@@ -518,7 +524,7 @@ module sdl_rtx_frame
     end else begin
       ev.ev_nack_rx <= nack_valid;
       ev.ev_episode <= nack_act && !dll_reset;
-      ev.ev_frame_resent <= rs_frame_pop;
+      ev.ev_frame_resent <= resend_end_sent;
       ev.ev_full_tx <= full_sent;
       ev.ev_lost_valid <= dll_reset;
       ev.lost_frames <= dll_reset ? d_outstanding + b_outstanding : '0;
@@ -557,6 +563,15 @@ module sdl_rtx_frame
   assert property (@(posedge clk) disable iff (!rst_n)
       cur.kind != FK_DATA && cur.phase == PH_END && bw_phase == 2'd0 |-> bw_pop == '0)
   else $error("sdl_rtx_frame: broadcast frame started inside an FCT or idle frame");
+
+  // Two ENDs are always separated by a start word, and a beat holds one start word.
+  a_one_end_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(main_end) <= 1)
+  else $error("sdl_rtx_frame: two END words in one main beat");
+
+  a_resend_end_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) (main_resend_end & ~main_end) == '0)
+  else $error("sdl_rtx_frame: resend mark on a word that is not an END");
 
   a_sif_after_bcast :
   assert property (@(posedge clk) disable iff (!rst_n)
