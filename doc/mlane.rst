@@ -71,9 +71,15 @@ asynchronously.
    * - ``tx_words[DP]``, ``tx_valid[DP]``
      - in
      - transmit beat, valid words contiguous from word 0
+   * - ``tx_resend_end[DP]``
+     - in
+     - marks the END words of resent frames, which are counted when placed on the lanes
    * - ``tx_ready``
      - out
      - the beat is taken in a cycle in which ``tx_ready`` and ``tx_valid[0]`` are high
+   * - ``resend_end_sent``
+     - out
+     - marked words in the column the lanes take in this cycle, zero when it is recalled
    * - ``mask_change``
      - out
      - one-cycle pulse in the first cycle with a new transmit mask, ``tx_ready`` is low
@@ -112,6 +118,10 @@ register. It is high when the queue will have at least DP free words and the tra
 does not change at the end of the cycle. A full column leaves every second cycle, so the
 layer takes NL words every two cycles: 2 words a cycle with four lanes, one word in two
 with one lane.
+
+Each word keeps its ``tx_resend_end`` mark in the queue and in the column. The marks of a
+column are reported on ``resend_end_sent`` in the cycle in which the lanes take it, so END
+words dropped with the queue or with a recalled column are never reported.
 
 The column is chosen in this order:
 
@@ -438,7 +448,8 @@ were Active and no blocked lane, that ``link_up`` follows the mask, that ``dll_r
 happens per cycle, that only FIFOs with a head word are popped, and that FIFO pointers and
 hold timers stay in range. They also check that every lane of the mask a data column was
 built for is Active when the lanes take the column, that no ALIGN column carries an empty
-mask, that an empty receive mask is never adopted, and that the DLL-fresh flag clears only
+mask, that marked words are counted only from a data column that was not recalled and at
+most one in two words, that an empty receive mask is never adopted, and that the DLL-fresh flag clears only
 with ``frame_accepted``.
 
 Limits

@@ -234,34 +234,46 @@ Link counters
 ~~~~~~~~~~~~~
 
 All link counters are read-only, cleared by a write, and have one field, COUNT in bits 31:0,
-reset 0. Each pulse of the named event adds one, except FRAMES_LOST and BC_LOST, which add
+reset 0. Every event adds one, also when several events of one kind fall in the same cycle.
+In the large build a receive beat of two words can end two frames or hold two error words,
+and a lane column can carry the END words of two resent frames. FRAMES_LOST and BC_LOST add
 the number of frames reported with the event.
 
 ======  ================  ===========================================================
 Offset  Register          Counts
 ======  ================  ===========================================================
-0x200   CRC_ERR           received frames with a CRC error
+0x200   CRC_ERR           received frames with a CRC-16 error at their END, and ACK,
+                          NACK and FULL words with a bad CRC-8
 0x204   SEQ_ERR           received frames with a sequence error
 0x208   FRAME_ERR         framing errors (END without a frame, start inside a frame,
                           frame too long)
 0x20C   CODE_ERR          error words reaching the data link layer, stripe errors
-                          included
+                          included, and one for each link-up without a peer reset
 0x210   STRIPE_ERR        stripe errors seen by the multi-lane layer
 0x214   ALIGN_ERR         ALIGN columns rejected by the multi-lane layer
 0x218   NACK_TX           NACK words sent
 0x21C   NACK_RX           good NACK words received
 0x220   RETRY_TX          resends started by our transmitter
 0x224   RETRY_RX          retry episodes started by our receiver
-0x228   FRAMES_RESENT     frames sent again
+0x228   FRAMES_RESENT     data and FCT frames sent again from the retry buffer, counted
+                          when their END word is placed on the lanes
 0x22C   FULL_TX           FULL words sent
 0x230   FULL_RX           good FULL words received
 0x234   PEER_RESET        peer resets seen at link-up
 0x238   FRAMES_LOST       unacknowledged frames flushed by a peer reset
 0x23C   BC_LOST           broadcasts discarded by a peer reset
-0x240   FRAMES_OK         frames accepted by the receiver
+0x240   FRAMES_OK         data, FCT and broadcast frames accepted by the receiver
 0x280   CREDIT_VIOL(v)    at 0x280 + 4 v, received data frames on VC v that broke the
                           credit rule
 ======  ================  ===========================================================
+
+A frame is accepted when its END has a good CRC and its number is the next one expected in
+its space. Idle frames and duplicates are not counted in FRAMES_OK.
+
+FRAMES_RESENT counts only resends that reach the lanes whole. A resend cut short by a NACK
+or by a change of the transmit mask is not counted, and neither are broadcast resends. A
+frame whose first END was dropped at a mask change is counted when it is sent again,
+although the far end then sees it for the first time.
 
 QoS registers
 ~~~~~~~~~~~~~

@@ -259,8 +259,10 @@ The specification leaves these points open, and the unit settles them as follows
 Events
 ------
 
-All events are registered pulses, two cycles after the word that causes them. Several
-events of one kind in one beat give one pulse.
+All events are registered, two cycles after the word that causes them. ``ev_nack_tx`` and
+``ev_full_rx`` are pulses. The other fields count the events of their kind in the beat, so
+two frames accepted or two error words in one beat give 2, and a ``link_restart`` adds one
+code error and can add one episode.
 
 =================  ==============================================================
 Field              Cause

@@ -35,7 +35,9 @@ Port                    Dir     Type                  Meaning
 ======================  ======  ====================  ================================================
 ``tx_words``            out     DP x ``sdl_word_t``   beat to ``sdl_mlane``, registered
 ``tx_valid``            out     DP bits               words of the beat, contiguous from word 0
+``tx_resend_end``       out     DP bits               the word is the END of a resent D frame
 ``tx_ready``            in      1 bit                 beat taken
+``resend_end_sent``     in      3 bits                marked words placed on the lanes this cycle
 ``mask_change``         in      1 bit                 pulse, transmit mask changed (``tx_ready`` low)
 ``link_up``             in      1 bit                 link is up
 ``dll_reset``           in      1 bit                 pulse, reset the data link layer
@@ -338,14 +340,15 @@ because a one-word frame can end and the next SDF can be loaded in that cycle.
 Events
 ------
 
-All events are registered pulses, one cycle after their cause.
+All events are registered, one cycle after their cause. ``ev_frame_resent`` is a count
+and the others are pulses.
 
 =====================  ==================================================================
 Field                  Cause
 =====================  ==================================================================
 ``ev_nack_rx``         any good NACK received
 ``ev_episode``         NACK of the other polarity, a retry episode starts
-``ev_frame_resent``    start word of a resent D frame loaded
+``ev_frame_resent``    ``resend_end_sent``, resent D frames whose END reached the lanes
 ``ev_full_tx``         FULL word loaded
 ``ev_lost_valid``      ``dll_reset``, with ``lost_frames`` set to the frames flushed
 =====================  ==================================================================
@@ -422,5 +425,6 @@ underflow, that frames are allocated in number order, that a descriptor is fetch
 for a frame still held, that no broadcast frame starts inside an FCT or idle frame, that
 no idle frame starts while a broadcast is still to be sent, that no NACK, ACK or FULL
 word goes ahead of the ALIGN word of a resend or into a broadcast frame, that a beat holds
-at most one SBF, that a broadcast already sent is built again only with the delayed flag,
+at most one SBF and the main stream at most one END, that only END words and valid words
+carry the resend mark, that a broadcast already sent is built again only with the delayed flag,
 and that ``bc_room`` matches the B window of the next cycle.
