@@ -273,7 +273,8 @@ its space. Idle frames and duplicates are not counted in FRAMES_OK.
 FRAMES_RESENT counts only resends that reach the lanes whole. A resend cut short by a NACK
 or by a change of the transmit mask is not counted, and neither are broadcast resends. A
 frame whose first END was dropped at a mask change is counted when it is sent again,
-although the far end then sees it for the first time.
+although the far end then sees it for the first time. This can happen at link-up in the large
+build, when FCT frames are under way while the lanes join the transmit mask one by one.
 
 QoS registers
 ~~~~~~~~~~~~~
