@@ -12,9 +12,11 @@ VLT      := rtl/lint/verilator.vlt
 TB_F     := dv/tb.f
 LANE_TB_F := dv/unit/lane/lane_tb.f
 
+# Gate-wire elimination (-fno-gate) is turned off because it took four fifths of the
+# verilation time of the top-level testbench and gave no measurable simulation speed.
 TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --timescale 1ps/1fs --no-sched-zero-delay \
-            --x-initial unique --x-assign unique -O2 -j $(JOBS) \
+            --x-initial unique --x-assign unique -O2 -fno-gate -j $(JOBS) \
             -CFLAGS -O1 -CFLAGS -fno-var-tracking-assignments
 
 .PHONY: all lint lint-table elab test tbs test-top test-large test-lane test-dll test-mac mutants mutants-ci model clean
