@@ -1,0 +1,13 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --no-synthesis-define -D FORMAL -F rtl/sdl.f sdl_fv_deskew.sv --top sdl_fv_deskew
+prep -top sdl_fv_deskew
+
+[files]
+rtl $SDL_FORMAL_RTL
+dv/formal/sdl_fv_deskew.sv

@@ -1,0 +1,14 @@
+[options]
+mode prove
+multiclock on
+
+[engines]
+abc pdr
+
+[script]
+read_slang --no-synthesis-define -D FORMAL -F rtl/sdl.f sdl_fv_eb.sv --top sdl_fv_eb
+prep -top sdl_fv_eb
+
+[files]
+rtl $SDL_FORMAL_RTL
+dv/formal/sdl_fv_eb.sv

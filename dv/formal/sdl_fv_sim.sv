@@ -1,0 +1,269 @@
+// Random stimulus for the proof harnesses, which runs their simulation twins in Verilator.
+module sdl_fv_sim;
+  import sdl_pkg::*;
+  import sdl_lane_pkg::*;
+
+  localparam int unsigned CYCLES = 200_000;
+  localparam sdl_cfg_t CFG = SDL_CFG_SMALL;
+  localparam int unsigned NV = CFG.num_vcs;
+  localparam int unsigned EB_DATA_BITS = $bits(sdl_word_t);
+
+  // CLOCKS AND RESET
+  // The two elastic buffers see a write clock 100 ppm slower and 100 ppm faster than clk.
+  logic clk = 1'b0;
+  logic slow_clk = 1'b0;
+  logic fast_clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1600 clk = ~clk;
+  always #1600.16 slow_clk = ~slow_clk;
+  always #1599.84 fast_clk = ~fast_clk;
+
+  function automatic logic chance(input int unsigned one_in);
+    return ($urandom % one_in) == 0;
+  endfunction
+
+  // DESKEW FIFO
+  logic       deskew_flush = 1'b0;
+  logic       deskew_push = 1'b0;
+  logic [7:0] deskew_data = '0;
+  logic       deskew_pop = 1'b0;
+  logic       deskew_mark_first = 1'b0;
+  logic       deskew_mark_second = 1'b0;
+
+  sdl_fv_deskew #(
+      .DEPTH(4),
+      .WIDTH(8)
+  ) u_deskew (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (deskew_flush),
+      .push       (deskew_push),
+      .push_data  (deskew_data),
+      .pop_request(deskew_pop),
+      .mark_first (deskew_mark_first),
+      .mark_second(deskew_mark_second)
+  );
+
+  always @(negedge clk) begin
+    deskew_flush       <= chance(300);
+    deskew_push        <= chance(2) || chance(3);
+    deskew_data        <= 8'($urandom);
+    deskew_pop         <= chance(2);
+    deskew_mark_first  <= chance(6);
+    deskew_mark_second <= chance(4);
+  end
+
+  // ELASTIC BUFFERS
+  logic [1:0] eb_wr_clk;
+
+  assign eb_wr_clk = {fast_clk, slow_clk};
+
+  for (genvar b = 0; b < 2; b++) begin : g_eb
+    logic                    write = 1'b0;
+    logic [             3:0] flags = '0;
+    logic [EB_DATA_BITS-1:0] data = '0;
+    logic                    deliver = 1'b0;
+    logic                    mark_first = 1'b0;
+    logic                    mark_second = 1'b0;
+
+    sdl_fv_eb #(
+        .COUNT_W  (32),
+        .DATA_BITS(EB_DATA_BITS)
+    ) u_eb (
+        .gclk         (1'b0),
+        .wr_clk       (eb_wr_clk[b]),
+        .rd_clk       (clk),
+        .rst_n        (rst_n),
+        .write_request(write),
+        .wr_flags     (flags),
+        .wr_data      (data),
+        .deliver      (deliver),
+        .mark_first   (mark_first),
+        .mark_second  (mark_second)
+    );
+
+    always @(negedge eb_wr_clk[b]) begin
+      write       <= !chance(8);
+      flags       <= {chance(6), chance(32), chance(16), chance(16)};
+      data        <= {$urandom, $urandom};
+      mark_first  <= chance(5);
+      mark_second <= chance(3);
+    end
+
+    always @(negedge clk) begin
+      deliver <= !chance(4);
+    end
+  end
+
+  // MAC
+  sdl_fct_t                         mac_fct = '0;
+  logic          [NV-1:0][CREDIT_W-1:0] mac_ready = '0;
+  logic          [LEN_W+4:0]        mac_retry_free = '0;
+  logic                             mac_take = 1'b0;
+  sdl_vc_words_t                    mac_refund = '0;
+  sdl_vc_words_t                    mac_done = '0;
+  logic                             mac_dll_reset = 1'b0;
+  logic                             mac_link_up = 1'b0;
+  logic                             mac_slot_tick = 1'b0;
+  sdl_mac_ctrl_t                    mac_ctrl = '0;
+  sdl_slot_wr_t                     mac_slot_wr = '0;
+
+  sdl_fv_mac #(
+      .CFG        (CFG),
+      .BUFFER_RULE(1'b1)
+  ) u_mac (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fct_rx          (mac_fct),
+      .txb_words_ready (mac_ready),
+      .retry_free_words(mac_retry_free),
+      .take_request    (mac_take),
+      .refund          (mac_refund),
+      .frame_done      (mac_done),
+      .dll_reset       (mac_dll_reset),
+      .link_up         (mac_link_up),
+      .slot_tick       (mac_slot_tick),
+      .ctrl            (mac_ctrl),
+      .slot_wr         (mac_slot_wr)
+  );
+
+  // Taken frames waiting for their report, oldest first. Every frame is reported in full
+  // by frame_done, refund or both, and frames taken before dll_reset are dropped.
+  sdl_vc_words_t open_frames[$];
+
+  function automatic sdl_mac_ctrl_t random_ctrl();
+    sdl_mac_ctrl_t ctrl;
+    ctrl = '0;
+    for (int v = 0; v < MAX_VCS; v++) begin
+      ctrl.priority_level[v] = PRIO_W'($urandom % 2);
+      ctrl.reservation[v]    = 8'($urandom);
+      ctrl.bw_max[v]         = 16'($urandom % 4096);
+      ctrl.bw_min[v]         = 16'(-int'($urandom % 4096) - 1);
+      ctrl.under_time[v]     = 16'($urandom % 200);
+    end
+    ctrl.slot_external = chance(2);
+    ctrl.slot_period   = 20'(8 + $urandom % 300);
+    return ctrl;
+  endfunction
+
+  always @(negedge clk) begin
+    sdl_vc_words_t report;
+    sdl_fct_t      fct;
+    int unsigned   room;
+    int unsigned   mult;
+    int unsigned   sent;
+    logic          take_request;
+    logic          dll_reset;
+
+    // FCTs within the far receive buffer
+    fct = '0;
+    if (chance(6)) begin
+      fct.vc = VC_W'($urandom % NV);
+      room = CFG.rx_vc_words - 32'(u_mac.model_q[fct.vc]) - 32'(u_mac.open_q[fct.vc]);
+      if (u_mac.refund_q.valid && u_mac.refund_q.vc == fct.vc) begin
+        room = room - 32'(u_mac.refund_q.words);
+      end
+      mult = 1 + $urandom % FCT_MAX_MULT;
+      if (mult * FCT_UNIT_WORDS > room) begin
+        mult = room / FCT_UNIT_WORDS;
+      end
+      fct.mult  = MULT_W'(mult);
+      fct.valid = mult != 0;
+    end
+    mac_fct <= fct;
+
+    for (int v = 0; v < NV; v++) begin
+      mac_ready[v] <= CREDIT_W'($urandom % 200);
+    end
+    mac_retry_free <= (LEN_W + 5)'($urandom % 300);
+    take_request = chance(2);
+    dll_reset = chance(700);
+    mac_take       <= take_request;
+    mac_dll_reset  <= dll_reset;
+    mac_link_up    <= !chance(40);
+    mac_slot_tick  <= chance(30) ? !mac_slot_tick : mac_slot_tick;
+    if (chance(3000) || mac_ctrl == '0) begin
+      mac_ctrl <= random_ctrl();
+    end
+    mac_slot_wr.valid <= chance(200);
+    mac_slot_wr.index <= SLOT_W'($urandom);
+    mac_slot_wr.mask  <= MAX_VCS'($urandom);
+
+    // reports of earlier frames, then the frame taken at the coming edge
+    mac_done   <= '0;
+    mac_refund <= '0;
+    if (dll_reset || !rst_n) begin
+      open_frames.delete();
+    end else if (open_frames.size() != 0 && chance(4)) begin
+      report = open_frames.pop_front();
+      sent = $urandom % (32'(report.words) + 1);
+      if (sent != 0) begin
+        mac_done <= '{valid: 1'b1, vc: report.vc, words: LEN_W'(sent)};
+      end
+      if (sent != 32'(report.words)) begin
+        mac_refund <= '{valid: 1'b1, vc: report.vc, words: report.words - LEN_W'(sent)};
+      end
+    end
+    if (take_request && u_mac.grant.valid && !dll_reset && rst_n) begin
+      open_frames.push_back('{valid: 1'b1, vc: u_mac.grant.vc, words: u_mac.grant.len});
+    end
+  end
+
+  // RUN
+  int unsigned seed;
+  int unsigned resets;
+  int unsigned deskew_checked;
+  int unsigned eb_checked[2];
+  int unsigned mac_takes;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      deskew_checked <= deskew_checked + 32'(u_deskew.first_out) + 32'(u_deskew.second_out);
+      mac_takes <= mac_takes + 32'(u_mac.take);
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_eb_count
+    always @(posedge clk) begin
+      if (rst_n) begin
+        eb_checked[b] <= eb_checked[b] + 32'(g_eb[b].u_eb.first_out && g_eb[b].u_eb.rd_valid)
+            + 32'(g_eb[b].u_eb.second_out && g_eb[b].u_eb.rd_valid);
+      end
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    deskew_checked = 0;
+    eb_checked = '{0, 0};
+    mac_takes = 0;
+    resets = 0;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if (chance(20_000)) begin
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        resets++;
+      end
+    end
+
+    $display("deskew words checked %0d, elastic buffer words checked %0d and %0d, MAC takes %0d, resets %0d",
+             deskew_checked, eb_checked[0], eb_checked[1], mac_takes, resets);
+    if (deskew_checked < 1000 || eb_checked[0] < 1000 || eb_checked[1] < 1000 || mac_takes < 1000)
+    begin
+      $display("FAIL sdl_fv_sim %0d: too few checks", seed);
+    end else begin
+      $display("PASS sdl_fv_sim %0d", seed);
+    end
+    $finish;
+  end
+
+endmodule
