@@ -1,9 +1,9 @@
 [options]
 mode prove
-multiclock on
+depth 8
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --no-synthesis-define -D FORMAL -F rtl/sdl.f sdl_fv_eb.sv --top sdl_fv_eb

@@ -2,7 +2,7 @@
 # SymbiYosys proofs in dv/formal. Yosys does not accept the implication assertions at the
 # end of the RTL modules, so the proofs read a copy of rtl/ in which those blocks are
 # switched off. The RAM wrappers keep their behavioral models, because SYNTHESIS is not set.
-FORMAL_PROOFS := deskew eb mac retry
+FORMAL_PROOFS := deskew eb eb_two_clocks mac retry
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SIM_SEEDS := 1 2 3
 SBY ?= sby
@@ -38,6 +38,6 @@ $(BUILD)/tb_formal/Vsdl_fv_sim: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/formal/
 formal-sim: $(BUILD)/tb_formal/Vsdl_fv_sim
 	@for s in $(FORMAL_SIM_SEEDS); do \
 	  $(BUILD)/tb_formal/Vsdl_fv_sim +SEED=$$s > $(BUILD)/tb_formal/run_$$s.log 2>&1; \
-	  tail -1 $(BUILD)/tb_formal/run_$$s.log; \
+	  grep "checked\|resent\|^PASS\|^FAIL\|Error" $(BUILD)/tb_formal/run_$$s.log; \
 	  grep -q "^PASS sdl_fv_sim" $(BUILD)/tb_formal/run_$$s.log || exit 1; \
 	done

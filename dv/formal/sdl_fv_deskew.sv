@@ -64,13 +64,13 @@ module sdl_fv_deskew #(
     logic [WIDTH-1:0]   data;
   } track_t;
 
-  track_t             first_q;
-  track_t             second_q;
+  track_t               first_q;
+  track_t               second_q;
   logic   [LEVEL_W-1:0] ahead_now;
-  logic               take_first;
-  logic               take_second;
-  logic               first_out;
-  logic               second_out;
+  logic                 take_first;
+  logic                 take_second;
+  logic                 first_out;
+  logic                 second_out;
 
   assign ahead_now   = count_q - LEVEL_W'(pop);
   assign take_first  = accept && mark_first && !first_q.armed && !second_q.armed;
@@ -99,8 +99,14 @@ module sdl_fv_deskew #(
       first_q  <= '0;
       second_q <= '0;
     end else begin
-      first_q  <= take_first ? '{armed: 1'b1, ahead: ahead_now, data: push_data} : advance(first_q);
-      second_q <= take_second ? '{armed: 1'b1, ahead: ahead_now, data: push_data} : advance(second_q);
+      first_q  <= advance(first_q);
+      second_q <= advance(second_q);
+      if (take_first) begin
+        first_q <= '{armed: 1'b1, ahead: ahead_now, data: push_data};
+      end
+      if (take_second) begin
+        second_q <= '{armed: 1'b1, ahead: ahead_now, data: push_data};
+      end
     end
   end
 
@@ -135,7 +141,8 @@ module sdl_fv_deskew #(
     if (rst_n) begin
       p_first_in_order : assert (!first_out || head_data == first_q.data);
       p_second_in_order : assert (!second_out || head_data == second_q.data);
-      p_second_behind : assert (!(first_q.armed && second_q.armed) || second_q.ahead > first_q.ahead);
+      p_second_behind :
+      assert (!(first_q.armed && second_q.armed) || second_q.ahead > first_q.ahead);
       p_tracked_held : assert (!second_q.armed || second_q.ahead < count_q);
       p_level : assert (level == count_q);
       p_overflow : assert (overflow == (push && !flush && count_q == LEVEL_W'(DEPTH + 1)));
@@ -144,7 +151,8 @@ module sdl_fv_deskew #(
   end
 
   always_ff @(posedge clk) begin
-    c_both_out : cover (rst_n && second_out && !first_q.armed && second_q.ahead == '0
+    c_both_out :
+    cover (rst_n && second_out && !first_q.armed && second_q.ahead == '0
         && count_q == LEVEL_W'(DEPTH));
   end
 `else

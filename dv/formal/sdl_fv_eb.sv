@@ -3,24 +3,21 @@ module sdl_fv_eb
   import sdl_pkg::*;
   import sdl_lane_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 5,  // tracked words are among the first 31 data words
-    parameter int unsigned WAIT_LIMIT = 24,  // read cycles a pending data word may wait
-    parameter int unsigned DATA_BITS = 1  // free low bits of the word, the rest are zero
+    parameter int unsigned WAIT_LIMIT = 24,  // read cycles an entry may wait for a read
+    parameter int unsigned DATA_BITS = 1,  // free low bits of the word, the rest are zero
+    localparam int unsigned COUNT_W = EB_PTR_W + 1,
+    localparam int unsigned WAIT_W = 5
 ) (
-    (* gclk *)
-    input logic               gclk,          // proof step, unused in simulation
-    input logic               wr_clk,
-    input logic               rd_clk,
-    input logic               rst_n,
-    input logic               write_request,
-    input logic [3:0]         wr_flags,      // cc, inv_init, disp_err, code_err
+    input logic                 wr_clk,
+    input logic                 rd_clk,
+    input logic                 rst_n,
+    input logic                 write_request,
+    input logic [          3:0] wr_flags,       // cc, inv_init, disp_err, code_err
     input logic [DATA_BITS-1:0] wr_data,
-    input logic               deliver,
-    input logic               mark_first,
-    input logic               mark_second
+    input logic                 deliver,
+    input logic                 mark_first,
+    input logic                 mark_second
 );
-
-  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   // WRITE SIDE STIMULUS
   // The lane receiver writes at most every other rx_clk cycle. The buffer never looks at the
@@ -62,60 +59,77 @@ module sdl_fv_eb
       .rd_entry  (rd_entry)
   );
 
+  // Only the bits that the stimulus drives are compared. The rest are written as zero, and
+  // leaving them out keeps the unused storage bits out of the proof.
+  localparam int unsigned FLAG_W = $bits(sdl_lane_rx_entry_t) - $bits(sdl_word_t);
+
+  function automatic logic [FLAG_W+DATA_BITS-1:0] driven(input sdl_lane_rx_entry_t entry);
+    logic [$bits(sdl_word_t)-1:0] word;
+    word = entry.word;
+    return {entry[$bits(entry)-1-:FLAG_W], word[DATA_BITS-1:0]};
+  endfunction
+
   // TRACKED WORDS, WRITE SIDE
-  // Data words are numbered as they are written. Two of them are marked, and the read
-  // side must deliver each under its own number. A mark moves on once its word has been
-  // read. A CC word may be dropped, so it is not numbered.
+  // Entries are numbered as the buffer accepts them, CC words included, and two of them
+  // are marked. The read side must pass each on under its own number. The numbers wrap
+  // with the buffer pointers, so a mark whose entry has been read is dropped at the next
+  // write, before its number can come round again.
   typedef struct packed {
-    logic               armed;
-    logic [COUNT_W-1:0] index;
-    sdl_lane_rx_entry_t entry;
+    logic                        armed;
+    logic [COUNT_W-1:0]          index;
+    logic [FLAG_W+DATA_BITS-1:0] entry;
   } track_t;
 
-  logic [COUNT_W-1:0] written_q;
-  logic [COUNT_W-1:0] read_q;
-  track_t             first_q;
-  track_t             second_q;
-  logic               data_write;
+  logic   [COUNT_W-1:0] written_q;
+  logic   [COUNT_W-1:0] read_q;
+  logic   [COUNT_W-1:0] held;
+  track_t               first_q;
+  track_t               second_q;
+  logic                 first_held;
+  logic                 second_held;
+  logic                 accepted;
 
-  assign data_write = wr_valid && !wr_entry.cc;
+  assign accepted    = u_eb.wr_fire;
+  assign held        = written_q - read_q;
+  assign first_held  = first_q.armed && first_q.index - read_q < held;
+  assign second_held = second_q.armed && second_q.index - read_q < held;
 
   always_ff @(posedge wr_clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
       first_q   <= '0;
       second_q  <= '0;
-    end else if (data_write && written_q != COUNT_MAX) begin
+    end else if (accepted) begin
       written_q <= written_q + COUNT_W'(1);
-      if (mark_first && (!first_q.armed || read_q > first_q.index)) begin
-        first_q <= '{armed: 1'b1, index: written_q, entry: wr_entry};
+      if (!first_held) begin
+        first_q <= '{armed: mark_first, index: written_q, entry: driven(wr_entry)};
       end
-      if (mark_second && first_q.armed && (!second_q.armed || read_q > second_q.index)) begin
-        second_q <= '{armed: 1'b1, index: written_q, entry: wr_entry};
+      if (!second_held) begin
+        second_q <= '{armed: mark_second, index: written_q, entry: driven(wr_entry)};
       end
     end
   end
 
   // READ SIDE
-  logic [COUNT_W-1:0] wait_q;
-  logic               first_out;
-  logic               second_out;
-  logic               pending;
+  logic [FLAG_W+DATA_BITS-1:0] rd_driven;
+  logic [          WAIT_W-1:0] wait_q;
+  logic                        first_out;
+  logic                        second_out;
 
-  assign first_out  = rd_valid && first_q.armed && read_q == first_q.index;
-  assign second_out = rd_valid && second_q.armed && read_q == second_q.index;
-  assign pending    = written_q != read_q && written_q != COUNT_MAX;
+  assign rd_driven  = driven(rd_entry);
+  assign first_out  = rd_seen && first_held && read_q == first_q.index;
+  assign second_out = rd_seen && second_held && read_q == second_q.index;
 
   always_ff @(posedge rd_clk or negedge rst_n) begin
     if (!rst_n) begin
       read_q <= '0;
       wait_q <= '0;
     end else begin
-      if (rd_valid && read_q != COUNT_MAX) begin
+      if (rd_seen) begin
         read_q <= read_q + COUNT_W'(1);
       end
-      if (pending && !rd_valid) begin
-        wait_q <= (wait_q == COUNT_MAX) ? wait_q : wait_q + COUNT_W'(1);
+      if (held != '0 && !rd_seen) begin
+        wait_q <= (wait_q == '1) ? wait_q : wait_q + WAIT_W'(1);
       end else begin
         wait_q <= '0;
       end
@@ -124,68 +138,102 @@ module sdl_fv_eb
 
 `ifdef FORMAL
   // CLOCKS AND RESET
-  // Both clocks have the same frequency and any phase: their rising edges alternate, and
-  // two edges may fall on one step. Reset is asserted in the first step.
-  logic started_q = 1'b0;
-  logic wr_clk_q = 1'b0;
-  logic rd_clk_q = 1'b0;
-  logic wr_ahead_q = 1'b0;
-  logic rd_ahead_q = 1'b0;
-  logic wr_rise;
-  logic rd_rise;
+  // Both clocks have the same frequency and any phase. Each clock counts its own edges,
+  // and the counts never drift more than one apart, so the rising edges alternate and two
+  // may fall on one step. Reset is held until both clocks have had an edge.
+  logic [1:0] wr_edges_q = '0;
+  logic [1:0] rd_edges_q = '0;
+  logic       wr_started_q = 1'b0;
+  logic       rd_started_q = 1'b0;
+  logic [1:0] edge_lead;
 
-  assign wr_rise = wr_clk && !wr_clk_q;
-  assign rd_rise = rd_clk && !rd_clk_q;
+  assign edge_lead = wr_edges_q - rd_edges_q;
 
-  always_ff @(posedge gclk) begin
-    started_q <= 1'b1;
-    wr_clk_q  <= wr_clk;
-    rd_clk_q  <= rd_clk;
-    if (wr_rise && rd_rise) begin
-      wr_ahead_q <= 1'b0;
-      rd_ahead_q <= 1'b0;
-    end else if (wr_rise) begin
-      wr_ahead_q <= 1'b1;
-      rd_ahead_q <= 1'b0;
-    end else if (rd_rise) begin
-      wr_ahead_q <= 1'b0;
-      rd_ahead_q <= 1'b1;
-    end
+  always_ff @(posedge wr_clk) begin
+    wr_edges_q   <= wr_edges_q + 2'd1;
+    wr_started_q <= 1'b1;
+  end
+
+  always_ff @(posedge rd_clk) begin
+    rd_edges_q   <= rd_edges_q + 2'd1;
+    rd_started_q <= 1'b1;
   end
 
   always_comb begin
-    if (!started_q) begin
+    assume (edge_lead != 2'd2);
+    if (!wr_started_q || !rd_started_q) begin
       assume (!rst_n);
     end
-    assume (!(wr_rise && !rd_rise && wr_ahead_q));
-    assume (!(rd_rise && !wr_rise && rd_ahead_q));
   end
 
   // PROPERTIES FOR THE PROOF
+  always_ff @(posedge wr_clk) begin
+    if (rst_n) begin
+      p_data_accepted : assert (!(wr_valid && !wr_entry.cc) || accepted);
+    end
+  end
+
   always_ff @(posedge rd_clk) begin
     if (rst_n) begin
-      p_first_in_order : assert (!first_out || rd_entry == first_q.entry);
-      p_second_in_order : assert (!second_out || rd_entry == second_q.entry);
-      p_no_extra_word : assert (!rd_valid || read_q != written_q || written_q == COUNT_MAX);
+      p_first_in_order : assert (!first_out || rd_driven == first_q.entry);
+      p_second_in_order : assert (!second_out || rd_driven == second_q.entry);
+      p_no_extra_word : assert (!rd_seen || held != '0);
       p_no_cc_out : assert (!rd_valid || !rd_entry.cc);
-      p_read_wait : assert (wait_q <= COUNT_W'(WAIT_LIMIT));
+      p_read_wait : assert (wait_q <= WAIT_W'(WAIT_LIMIT));
     end
+  end
+
+  // Invariants that tie the counts to the buffer pointers, for the induction. Each side
+  // sees a fill from a pointer copy that lags the other side, so the write side sees at
+  // least the true fill and the read side at most.
+  logic [EB_PTR_W-1:0] true_fill;
+
+  assign true_fill = u_eb.wptr_q - u_eb.rptr_q;
+
+  always_ff @(posedge wr_clk) begin
+    if (rst_n) begin
+      p_write_count : assert (written_q[EB_PTR_W-1:0] == u_eb.wptr_q);
+      p_write_gray : assert (u_eb.wptr_gray_q == (u_eb.wptr_q ^ (u_eb.wptr_q >> 1)));
+      p_write_fill : assert (u_eb.wr_fill <= EB_PTR_W'(EB_WORDS) && u_eb.wr_fill >= true_fill);
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (rst_n) begin
+      p_read_count : assert (read_q[EB_PTR_W-1:0] == u_eb.rptr_q - EB_PTR_W'(rd_seen));
+      p_read_gray : assert (u_eb.rptr_gray_q == (u_eb.rptr_q ^ (u_eb.rptr_q >> 1)));
+      p_held : assert (held <= COUNT_W'(EB_WORDS + 1));
+      p_read_fill : assert (u_eb.rd_fill <= true_fill);
+      p_first_stored :
+      assert (!first_held || read_q == first_q.index
+          || driven(u_eb.u_storage.mem[first_q.index[EB_PTR_W-2:0]]) == first_q.entry);
+      p_second_stored :
+      assert (!second_held || read_q == second_q.index
+          || driven(u_eb.u_storage.mem[second_q.index[EB_PTR_W-2:0]]) == second_q.entry);
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    c_second_after_wrap :
+    cover (rst_n && second_out && second_q.index > COUNT_W'(EB_WORDS + 1)
+        && first_q.index == second_q.index - COUNT_W'(1));
   end
 `else
   // SIMULATION TWINS
   a_first_in_order :
-  assert property (@(posedge rd_clk) disable iff (!rst_n) first_out |-> rd_entry == first_q.entry);
+  assert property (@(posedge rd_clk) disable iff (!rst_n) first_out |-> rd_driven == first_q.entry);
 
   a_second_in_order :
-  assert property (@(posedge rd_clk) disable iff (!rst_n)
-      second_out |-> rd_entry == second_q.entry);
+  assert property (@(posedge rd_clk) disable iff (!rst_n) second_out |-> rd_driven == second_q.entry);
+
+  a_data_accepted :
+  assert property (@(posedge wr_clk) disable iff (!rst_n) wr_valid && !wr_entry.cc |-> accepted);
 
   a_no_extra_word :
-  assert property (@(posedge rd_clk) disable iff (!rst_n)
-      rd_valid && written_q != COUNT_MAX |-> read_q != written_q);
+  assert property (@(posedge rd_clk) disable iff (!rst_n) rd_seen |-> held != '0);
 
   a_read_wait :
-  assert property (@(posedge rd_clk) disable iff (!rst_n) wait_q <= COUNT_W'(WAIT_LIMIT));
+  assert property (@(posedge rd_clk) disable iff (!rst_n) wait_q <= WAIT_W'(WAIT_LIMIT));
 `endif
 
 endmodule

@@ -8,30 +8,30 @@ module sdl_fv_mac
     localparam int unsigned NV = CFG.num_vcs,
     localparam int unsigned VC_INDEX_W = (NV > 1) ? $clog2(NV) : 1
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input sdl_fct_t                                  fct_rx,
-    input logic          [     NV-1:0][CREDIT_W-1:0] txb_words_ready,
-    input logic          [  LEN_W+4:0]               retry_free_words,
-    input logic                                      take_request,
-    input sdl_vc_words_t                             refund,
-    input sdl_vc_words_t                             frame_done,
-    input logic                                      dll_reset,
-    input logic                                      link_up,
-    input logic                                      slot_tick,
-    input sdl_mac_ctrl_t                             ctrl,
-    input sdl_slot_wr_t                              slot_wr
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input sdl_fct_t                                fct_rx,
+    input logic          [   NV-1:0][CREDIT_W-1:0] txb_words_ready,
+    input logic          [LEN_W+4:0]               retry_free_words,
+    input logic                                    take_request,
+    input sdl_vc_words_t                           refund,
+    input sdl_vc_words_t                           frame_done,
+    input logic                                    dll_reset,
+    input logic                                    link_up,
+    input logic                                    slot_tick,
+    input sdl_mac_ctrl_t                           ctrl,
+    input sdl_slot_wr_t                            slot_wr
 );
 
   localparam logic [MODEL_W-1:0] MODEL_MAX = '1;
   localparam int unsigned FCT_SHIFT = $clog2(FCT_UNIT_WORDS);
 
-  sdl_grant_t                        grant;
-  logic                              grant_take;
-  logic                              slot_cut;
-  logic       [MAX_VCS-1:0]          slot_mask;
-  logic       [     NV-1:0][CREDIT_W-1:0] credit;
-  sdl_mac_stat_t                     stat;
+  sdl_grant_t                                grant;
+  logic                                      grant_take;
+  logic                                      slot_cut;
+  logic          [MAX_VCS-1:0]               slot_mask;
+  logic          [     NV-1:0][CREDIT_W-1:0] credit;
+  sdl_mac_stat_t                             stat;
 
   // A frame is taken only while a grant is offered.
   assign grant_take = take_request && grant.valid;
@@ -62,19 +62,19 @@ module sdl_fv_mac
   // CREDIT MODEL
   // The far end's announced room, less the words taken, plus the words refunded. It does
   // not saturate, and it adds a refund in full in the cycle after its pulse.
-  logic                                 take;
-  sdl_vc_words_t                        refund_q;
-  logic [NV-1:0][        MODEL_W-1:0]   model_q;
-  logic [NV-1:0][        MODEL_W-1:0]   model_next;
-  logic [NV-1:0][CREDIT_W:0]            open_q;  // taken and not yet reported
-  logic [NV-1:0][CREDIT_W:0]            open_next;
-  logic [NV-1:0][        MODEL_W+1:0]   gained;
+  logic                                take;
+  sdl_vc_words_t                       refund_q;
+  logic          [NV-1:0][MODEL_W-1:0] model_q;
+  logic          [NV-1:0][MODEL_W-1:0] model_next;
+  logic          [NV-1:0][ CREDIT_W:0] open_q;  // taken and not yet reported
+  logic          [NV-1:0][ CREDIT_W:0] open_next;
+  logic          [NV-1:0][MODEL_W+1:0] gained;
 
   assign take = grant_take && !dll_reset;
 
   always_comb begin
     for (int v = 0; v < NV; v++) begin
-      logic [MODEL_W+1:0] total;
+      logic [ MODEL_W+1:0] total;
       logic [CREDIT_W+1:0] open_total;
       total = (MODEL_W + 2)'(model_q[v]);
       if (fct_rx.valid && 32'(fct_rx.vc) == v) begin
@@ -163,8 +163,10 @@ module sdl_fv_mac
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      p_take_within_model : assert (!take || (MODEL_W)'(grant.len) <= model_q[grant.vc[VC_INDEX_W-1:0]]);
-      p_grant_within_credit : assert (!grant.valid || CREDIT_W'(grant.len) <= credit[grant.vc[VC_INDEX_W-1:0]]);
+      p_take_within_model :
+      assert (!take || (MODEL_W)'(grant.len) <= model_q[grant.vc[VC_INDEX_W-1:0]]);
+      p_grant_within_credit :
+      assert (!grant.valid || CREDIT_W'(grant.len) <= credit[grant.vc[VC_INDEX_W-1:0]]);
       p_grant_vc : assert (!grant.valid || 32'(grant.vc) < NV);
     end
   end
@@ -178,7 +180,8 @@ module sdl_fv_mac
   end
 
   always_ff @(posedge clk) begin
-    c_take_all_credit : cover (rst_n && take && grant.len != '0
+    c_take_all_credit :
+    cover (rst_n && take && grant.len != '0
         && MODEL_W'(grant.len) == model_q[grant.vc[VC_INDEX_W-1:0]]);
   end
 `else

@@ -68,10 +68,8 @@ module sdl_fv_sim;
     logic                    mark_second = 1'b0;
 
     sdl_fv_eb #(
-        .COUNT_W  (32),
         .DATA_BITS(EB_DATA_BITS)
     ) u_eb (
-        .gclk         (1'b0),
         .wr_clk       (eb_wr_clk[b]),
         .rd_clk       (clk),
         .rst_n        (rst_n),
@@ -97,17 +95,17 @@ module sdl_fv_sim;
   end
 
   // MAC
-  sdl_fct_t                         mac_fct = '0;
-  logic          [NV-1:0][CREDIT_W-1:0] mac_ready = '0;
-  logic          [LEN_W+4:0]        mac_retry_free = '0;
-  logic                             mac_take = 1'b0;
-  sdl_vc_words_t                    mac_refund = '0;
-  sdl_vc_words_t                    mac_done = '0;
-  logic                             mac_dll_reset = 1'b0;
-  logic                             mac_link_up = 1'b0;
-  logic                             mac_slot_tick = 1'b0;
-  sdl_mac_ctrl_t                    mac_ctrl = '0;
-  sdl_slot_wr_t                     mac_slot_wr = '0;
+  sdl_fct_t                                mac_fct = '0;
+  logic          [   NV-1:0][CREDIT_W-1:0] mac_ready = '0;
+  logic          [LEN_W+4:0]               mac_retry_free = '0;
+  logic                                    mac_take = 1'b0;
+  sdl_vc_words_t                           mac_refund = '0;
+  sdl_vc_words_t                           mac_done = '0;
+  logic                                    mac_dll_reset = 1'b0;
+  logic                                    mac_link_up = 1'b0;
+  logic                                    mac_slot_tick = 1'b0;
+  sdl_mac_ctrl_t                           mac_ctrl = '0;
+  sdl_slot_wr_t                            mac_slot_wr = '0;
 
   sdl_fv_mac #(
       .CFG        (CFG),
@@ -160,7 +158,7 @@ module sdl_fv_sim;
     fct = '0;
     if (chance(6)) begin
       fct.vc = VC_W'($urandom % NV);
-      room = CFG.rx_vc_words - 32'(u_mac.model_q[fct.vc]) - 32'(u_mac.open_q[fct.vc]);
+      room   = CFG.rx_vc_words - 32'(u_mac.model_q[fct.vc]) - 32'(u_mac.open_q[fct.vc]);
       if (u_mac.refund_q.valid && u_mac.refund_q.vc == fct.vc) begin
         room = room - 32'(u_mac.refund_q.words);
       end
@@ -179,25 +177,25 @@ module sdl_fv_sim;
     mac_retry_free <= (LEN_W + 5)'($urandom % 300);
     take_request = chance(2);
     dll_reset = chance(700);
-    mac_take       <= take_request;
-    mac_dll_reset  <= dll_reset;
-    mac_link_up    <= !chance(40);
-    mac_slot_tick  <= chance(30) ? !mac_slot_tick : mac_slot_tick;
+    mac_take      <= take_request;
+    mac_dll_reset <= dll_reset;
+    mac_link_up   <= !chance(40);
+    mac_slot_tick <= chance(30) ? !mac_slot_tick : mac_slot_tick;
     if (chance(3000) || mac_ctrl == '0) begin
       mac_ctrl <= random_ctrl();
     end
     mac_slot_wr.valid <= chance(200);
     mac_slot_wr.index <= SLOT_W'($urandom);
-    mac_slot_wr.mask  <= MAX_VCS'($urandom);
+    mac_slot_wr.mask <= MAX_VCS'($urandom);
 
     // reports of earlier frames, then the frame taken at the coming edge
-    mac_done   <= '0;
+    mac_done <= '0;
     mac_refund <= '0;
     if (dll_reset || !rst_n) begin
       open_frames.delete();
     end else if (open_frames.size() != 0 && chance(4)) begin
       report = open_frames.pop_front();
-      sent = $urandom % (32'(report.words) + 1);
+      sent   = $urandom % (32'(report.words) + 1);
       if (sent != 0) begin
         mac_done <= '{valid: 1'b1, vc: report.vc, words: LEN_W'(sent)};
       end
@@ -210,17 +208,84 @@ module sdl_fv_sim;
     end
   end
 
+  // DATA RETRY BUFFER
+  logic        retry_flush = 1'b0;
+  logic        retry_rewind = 1'b0;
+  logic        retry_nack = 1'b0;
+  logic [ 2:0] retry_nack_offset = '0;
+  logic        retry_ack_valid = 1'b0;
+  logic        retry_ack_space = 1'b0;
+  logic [ 2:0] retry_ack_offset = '0;
+  logic        retry_alloc = 1'b0;
+  logic        retry_alloc_fct = 1'b0;
+  logic [ 1:0] retry_alloc_length = '0;
+  logic        retry_word = 1'b0;
+  logic [35:0] retry_word_data = '0;
+  logic        retry_cut = 1'b0;
+  logic        retry_frame_pop = 1'b0;
+  logic        retry_word_pop = 1'b0;
+  logic        retry_mark = 1'b0;
+
+  sdl_fv_retry #(
+      .RETRY_WORDS(8),
+      .LENGTH_W   (2),
+      .OFFSET_W   (3),
+      .DATA_BITS  (32)
+  ) u_retry (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (retry_flush),
+      .rewind           (retry_rewind),
+      .nack_request     (retry_nack),
+      .nack_offset      (retry_nack_offset),
+      .ack_valid        (retry_ack_valid),
+      .ack_space        (retry_ack_space),
+      .ack_offset       (retry_ack_offset),
+      .alloc_request    (retry_alloc),
+      .alloc_fct        (retry_alloc_fct),
+      .alloc_length     (retry_alloc_length),
+      .word_request     (retry_word),
+      .word_data        (retry_word_data[31:0]),
+      .cut_request      (retry_cut),
+      .frame_pop_request(retry_frame_pop),
+      .word_pop_request (retry_word_pop),
+      .mark_word        (retry_mark)
+  );
+
+  always @(negedge clk) begin
+    retry_flush        <= chance(2000);
+    retry_rewind       <= chance(60);
+    retry_nack         <= !chance(4);
+    retry_nack_offset  <= 3'($urandom);
+    retry_ack_valid    <= chance(12);
+    retry_ack_space    <= chance(8);
+    retry_ack_offset   <= 3'($urandom);
+    retry_alloc        <= chance(3);
+    retry_alloc_fct    <= chance(6);
+    retry_alloc_length <= 2'($urandom);
+    retry_word         <= !chance(5);
+    retry_word_data    <= 36'($urandom);
+    retry_cut          <= chance(10);
+    retry_frame_pop    <= chance(2);
+    retry_word_pop     <= !chance(4);
+    retry_mark         <= chance(3);
+  end
+
   // RUN
   int unsigned seed;
   int unsigned resets;
   int unsigned deskew_checked;
   int unsigned eb_checked[2];
   int unsigned mac_takes;
+  int unsigned retry_checked;
+  int unsigned retry_resent;
 
   always @(posedge clk) begin
     if (rst_n) begin
       deskew_checked <= deskew_checked + 32'(u_deskew.first_out) + 32'(u_deskew.second_out);
       mac_takes <= mac_takes + 32'(u_mac.take);
+      retry_checked <= retry_checked + 32'(u_retry.word_check);
+      retry_resent <= retry_resent + 32'(u_retry.frame_pop);
     end
   end
 
@@ -241,6 +306,8 @@ module sdl_fv_sim;
     deskew_checked = 0;
     eb_checked = '{0, 0};
     mac_takes = 0;
+    retry_checked = 0;
+    retry_resent = 0;
     resets = 0;
 
     repeat (4) @(negedge clk);
@@ -255,10 +322,12 @@ module sdl_fv_sim;
       end
     end
 
-    $display("deskew words checked %0d, elastic buffer words checked %0d and %0d, MAC takes %0d, resets %0d",
-             deskew_checked, eb_checked[0], eb_checked[1], mac_takes, resets);
-    if (deskew_checked < 1000 || eb_checked[0] < 1000 || eb_checked[1] < 1000 || mac_takes < 1000)
-    begin
+    $display("deskew words checked %0d, elastic buffer words checked %0d and %0d, MAC takes %0d",
+             deskew_checked, eb_checked[0], eb_checked[1], mac_takes);
+    $display("retry frames resent %0d, tracked words resent %0d, resets %0d", retry_resent,
+             retry_checked, resets);
+    if (deskew_checked < 1000 || eb_checked[0] < 1000 || eb_checked[1] < 1000 || mac_takes < 1000
+        || retry_resent < 1000 || retry_checked < 100) begin
       $display("FAIL sdl_fv_sim %0d: too few checks", seed);
     end else begin
       $display("PASS sdl_fv_sim %0d", seed);

@@ -1,0 +1,15 @@
+[options]
+mode bmc
+depth 24
+multiclock on
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --no-synthesis-define -D FORMAL -F rtl/sdl.f sdl_fv_eb.sv --top sdl_fv_eb
+prep -top sdl_fv_eb
+
+[files]
+rtl $SDL_FORMAL_RTL
+dv/formal/sdl_fv_eb.sv
