@@ -136,6 +136,21 @@ module sdl_fv_eb
     end
   end
 
+  // INVARIANTS
+  // Each side sees a fill from a pointer copy that lags the other side, so the write side
+  // sees at least the true fill and the read side at most.
+  logic [EB_PTR_W-1:0] true_fill;
+  logic                first_stored;
+  logic                second_stored;
+
+  assign true_fill = u_eb.wptr_q - u_eb.rptr_q;
+  assign first_stored = !first_held || read_q == first_q.index || driven(
+      u_eb.u_storage.mem[first_q.index[EB_PTR_W-2:0]]
+  ) == first_q.entry;
+  assign second_stored = !second_held || read_q == second_q.index || driven(
+      u_eb.u_storage.mem[second_q.index[EB_PTR_W-2:0]]
+  ) == second_q.entry;
+
 `ifdef FORMAL
   // CLOCKS AND RESET
   // Both clocks have the same frequency and any phase. Each clock counts its own edges,
@@ -183,13 +198,7 @@ module sdl_fv_eb
     end
   end
 
-  // Invariants that tie the counts to the buffer pointers, for the induction. Each side
-  // sees a fill from a pointer copy that lags the other side, so the write side sees at
-  // least the true fill and the read side at most.
-  logic [EB_PTR_W-1:0] true_fill;
-
-  assign true_fill = u_eb.wptr_q - u_eb.rptr_q;
-
+  // Invariants that tie the counts to the buffer pointers, for the induction.
   always_ff @(posedge wr_clk) begin
     if (rst_n) begin
       p_write_count : assert (written_q[EB_PTR_W-1:0] == u_eb.wptr_q);
@@ -204,12 +213,8 @@ module sdl_fv_eb
       p_read_gray : assert (u_eb.rptr_gray_q == (u_eb.rptr_q ^ (u_eb.rptr_q >> 1)));
       p_held : assert (held <= COUNT_W'(EB_WORDS + 1));
       p_read_fill : assert (u_eb.rd_fill <= true_fill);
-      p_first_stored :
-      assert (!first_held || read_q == first_q.index
-          || driven(u_eb.u_storage.mem[first_q.index[EB_PTR_W-2:0]]) == first_q.entry);
-      p_second_stored :
-      assert (!second_held || read_q == second_q.index
-          || driven(u_eb.u_storage.mem[second_q.index[EB_PTR_W-2:0]]) == second_q.entry);
+      p_first_stored : assert (first_stored);
+      p_second_stored : assert (second_stored);
     end
   end
 
@@ -234,6 +239,34 @@ module sdl_fv_eb
 
   a_read_wait :
   assert property (@(posedge rd_clk) disable iff (!rst_n) wait_q <= WAIT_W'(WAIT_LIMIT));
+
+  a_write_count :
+  assert property (@(posedge wr_clk) disable iff (!rst_n) written_q[EB_PTR_W-1:0] == u_eb.wptr_q);
+
+  a_write_gray :
+  assert property (@(posedge wr_clk) disable iff (!rst_n)
+      u_eb.wptr_gray_q == (u_eb.wptr_q ^ (u_eb.wptr_q >> 1)));
+
+  a_write_fill :
+  assert property (@(posedge wr_clk) disable iff (!rst_n)
+      u_eb.wr_fill <= EB_PTR_W'(EB_WORDS) && u_eb.wr_fill >= true_fill);
+
+  a_read_count :
+  assert property (@(posedge rd_clk) disable iff (!rst_n)
+      read_q[EB_PTR_W-1:0] == u_eb.rptr_q - EB_PTR_W'(rd_seen));
+
+  a_read_gray :
+  assert property (@(posedge rd_clk) disable iff (!rst_n)
+      u_eb.rptr_gray_q == (u_eb.rptr_q ^ (u_eb.rptr_q >> 1)));
+
+  a_held :
+  assert property (@(posedge rd_clk) disable iff (!rst_n) held <= COUNT_W'(EB_WORDS + 1));
+
+  a_read_fill :
+  assert property (@(posedge rd_clk) disable iff (!rst_n) u_eb.rd_fill <= true_fill);
+
+  a_tracked_stored :
+  assert property (@(posedge rd_clk) disable iff (!rst_n) first_stored && second_stored);
 `endif
 
 endmodule
