@@ -1050,6 +1050,161 @@ Limits of the check
 - The model knows nothing of resets, retries or lane loss. It is switched on only in the
   tests of this section, which have none.
 
+Formal proofs
+-------------
+
+SymbiYosys proves the properties that simulation reaches worst on four units, at small
+sizes. Each proof has a harness in ``dv/formal`` that instantiates the unit, leaves its
+inputs free apart from the rules listed below, and keeps its own account of what must
+come out. ``make formal`` runs every proof and fails on a failed, undecided or unfinished
+proof. Yosys takes a formal property as an immediate assertion or a clocked assertion of
+one expression, so each harness writes its properties that way over registered history
+and repeats them as concurrent SVA for Verilator.
+
+Yosys does not accept the implication assertions at the end of the RTL modules, so the
+proofs read a copy of ``rtl/`` in which those blocks are switched off (``make formal``
+makes the copy in the build folder). ``SYNTHESIS`` is not defined, so the RAM wrappers
+use their behavioral models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Method
+     - Result
+   * - ``deskew``
+     - ``sdl_mlane_deskew``, depth 4, 8-bit words
+     - two tracked words leave in order and once, ``level`` equals the words held,
+       ``overflow`` on a push exactly when 5 words are held, the head is valid at most one
+       cycle after the FIFO stops being empty
+     - PDR
+     - proved
+   * - ``eb``
+     - ``sdl_lane_eb`` (8 entries), ``rx_clk`` and ``clk`` one clock
+     - two tracked entries leave in order and once, no data word is refused, no CC word is
+       passed on, an entry leaves at least every 24 read cycles while any is held
+     - k-induction, depth 8
+     - proved
+   * - ``eb_two_clocks``
+     - ``sdl_lane_eb``, two free clocks
+     - as ``eb``
+     - BMC, 28 steps
+     - no failure within 28 steps
+   * - ``mac``
+     - ``sdl_mac``, small build (2 VCs)
+     - no take exceeds the far end's credit, the credit output never exceeds it, a grant
+       never exceeds the credit output
+     - k-induction, depth 6
+     - proved
+   * - ``retry``
+     - ``sdl_rtx_retry``, 4 entries of one word, frames of 1 or 2 words
+     - a tracked payload word comes back unchanged in every resend while its frame is
+       unacknowledged, a resent frame keeps its length, resends start at the oldest
+       unacknowledged frame and go up one number at a time, skipping only acknowledged
+       frames, no frame is offered without a rewind
+     - BMC, 16 cycles
+     - no failure within 16 cycles
+
+In one run of ``make formal`` on a machine whose 8 cores were fully loaded by other work,
+the proofs took 10, 2, 26, 10 and 33 seconds in the order of the table, and the target
+took 82 seconds in all. The bounded proofs grow fast with depth. ``retry`` has taken up to
+80 seconds for 16 cycles and more than a minute for each further cycle.
+
+Harness rules
+~~~~~~~~~~~~~
+
+Every harness holds reset in the first cycle and may assert it again at any time.
+
+- ``deskew``: ``pop`` is given only while ``head_valid`` is set. Everything else is free,
+  ``flush`` included.
+- ``eb``: a write comes at most every other ``rx_clk`` cycle, as the lane receiver gives
+  it. The four flag bits are free, so CC words come at any rate, and the word carries one
+  free bit with the rest zero, which is enough because the buffer never looks at the word.
+  Both sides share one reset. In ``eb_two_clocks`` the rising edges of the two clocks
+  alternate, and two may fall on one step, which is equal frequency at any phase and with
+  jitter. A frequency offset is not modelled there, so CC deletion is exercised but never
+  needed.
+- ``mac``: FCTs, ``frame_done``, ``txb_words_ready``, ``retry_free_words``, ``link_up``,
+  ``slot_tick``, ``slot_wr`` and all of ``ctrl`` are free in every cycle. VC numbers are
+  below 2 and ``frame_done`` carries 1 to 64 words. ``grant_take`` comes only with
+  ``grant.valid``. A refund returns only words taken and not yet reported by
+  ``frame_done`` or a refund, as the rules for the neighbours in :doc:`mac` require. The
+  harness's credit is the announced words less the words taken plus the words refunded,
+  counted from ``dll_reset`` without saturation up to 8191, so the unit's saturation at
+  4095 is reached.
+- ``retry``: the harness plays the frame builder by the rules of :doc:`rtx`. A data frame
+  is given its whole length from the allocation pointer when that much space is free, its
+  payload follows at most one word a cycle and its END comes in a later cycle, possibly
+  early as after a slot cut. New frames wait while ``rs_active`` is set, and an abort rolls
+  back a frame whose END has not been loaded. The free space is taken from ``tail``
+  directly, which is earlier than the frame builder's registered count, so the harness
+  reuses space at least as soon as the unit can. The far end acknowledges and NACKs only
+  frames whose END has been loaded, with numbers up to 3 past the acknowledged one. The
+  resend stream is taken one frame at a time at any pace.
+
+The ``eb`` induction also proves invariants that tie the harness counts to the pointers
+inside ``sdl_lane_eb``: the counts match the binary pointers, the Gray pointers match the
+binary ones, each side's fill lies between the true fill and the limit of 8 (the same
+statements as ``a_write_fill_legal`` and ``a_read_fill_legal``), and a tracked entry still
+held is in the storage.
+
+Simulation twins
+~~~~~~~~~~~~~~~~
+
+``make formal-sim`` builds the harnesses into one Verilator testbench
+(``dv/formal/sdl_fv_sim.sv``) with random stimulus, which runs every property as
+concurrent SVA together with the RTL's own assertions. The stimulus keeps to the harness
+rules, and the MAC stimulus also keeps FCTs within the far receive buffer and reports
+every taken frame in full, as the RTL assertions of ``sdl_mac`` expect. The two elastic
+buffers are written on clocks 100 ppm slower and 100 ppm faster than ``clk``, so here CC
+deletion and insertion are both needed. A run lasts 200,000 cycles with a reset about
+every 20,000 and fails unless each harness checked at least 1,000 words or takes (100
+tracked words for ``retry``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof property
+     - Concurrent twin
+   * - ``deskew``: ``p_first_in_order``, ``p_second_in_order``, ``p_second_behind``,
+       ``p_tracked_held``, ``p_level``, ``p_overflow``, ``p_head_latency``
+     - ``a_`` assertions of the same names in ``sdl_fv_deskew``
+   * - ``eb``: ``p_first_in_order``, ``p_second_in_order``, ``p_data_accepted``,
+       ``p_no_extra_word``, ``p_read_wait``, the invariants
+     - ``a_`` assertions of the same names in ``sdl_fv_eb`` (``a_tracked_stored`` for
+       both stored entries)
+   * - ``eb``: ``p_no_cc_out``
+     - ``a_no_cc_out`` in ``sdl_lane_eb``
+   * - ``mac``: ``p_take_within_model``, ``p_credit_within_model``
+     - ``a_take_within_model``, ``a_credit_within_model`` in ``sdl_fv_mac``
+   * - ``mac``: ``p_grant_within_credit``, ``p_grant_vc``
+     - ``a_grant_within_credit``, ``a_grant_vc`` in ``sdl_mac``
+   * - ``retry``: ``p_resent_word``, ``p_resent_length``, ``p_resend_order``,
+       ``p_resend_after_rewind``
+     - ``a_`` assertions of the same names in ``sdl_fv_retry``
+
+Seeds 1, 2 and 3 pass, each in a few seconds. With the read address of the elastic
+buffer storage moved by one entry, the simulation stops on ``a_first_in_order``.
+
+Limits of the proofs
+~~~~~~~~~~~~~~~~~~~~
+
+- ``retry`` and ``eb_two_clocks`` are bounded. Sixteen cycles reach a resend of a word
+  after the buffer has been reused from its start, which a cover run of the same harness
+  (not part of ``make formal``) reaches at cycle 13. Longer cases, such as a second NACK
+  during a resend of several frames, may not fit. Twenty-eight steps are about 14 cycles
+  of each clock, which does not wrap the elastic buffer pointers.
+- The sequence width (7 bits) and the 64 descriptors of ``sdl_rtx_retry`` are fixed by the
+  package, which keeps that proof from closing by induction.
+- The ``retry`` harness is a model of the frame builder, not ``sdl_rtx_frame`` itself, so
+  the fit check and rollback of the real frame builder are not part of the proof.
+- ``eb`` treats ``rx_clk`` and ``clk`` as one clock, so the Gray pointer logic is proved
+  there without its clock crossing.
+- The ``mac`` proof takes ``frame_done`` free, so it shows that credit holds whatever the
+  frame builder reports, but not that the held words follow it.
+
 Mutants
 -------
 
