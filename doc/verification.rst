@@ -1107,9 +1107,15 @@ use their behavioral models.
      - BMC, 16 cycles
      - no failure within 16 cycles
 
+``make formal`` also runs one cover check per harness (``deskew_cover``, ``eb_cover``,
+``mac_cover`` and ``retry_cover``), which fails unless the harness reaches its case:
+the second tracked word leaving a full FIFO, a tracked entry leaving after the storage
+address has wrapped, a take of all the remaining credit, and a resend of a tracked word after the
+retry buffer has been reused from its start (at cycle 13, within the 16 of ``retry``).
+
 In one run of ``make formal`` on a machine whose 8 cores were fully loaded by other work,
-the proofs took 10, 2, 26, 10 and 33 seconds in the order of the table, and the target
-took 82 seconds in all. The bounded proofs grow fast with depth. ``retry`` has taken up to
+the proofs took 12, 2, 26, 10 and 34 seconds in the order of the table, the cover checks
+11 seconds together, and the target 94 seconds in all. The bounded proofs grow fast with depth. ``retry`` has taken up to
 80 seconds for 16 cycles and more than a minute for each further cycle.
 
 Harness rules
@@ -1192,9 +1198,8 @@ Limits of the proofs
 ~~~~~~~~~~~~~~~~~~~~
 
 - ``retry`` and ``eb_two_clocks`` are bounded. Sixteen cycles reach a resend of a word
-  after the buffer has been reused from its start, which a cover run of the same harness
-  (not part of ``make formal``) reaches at cycle 13. Longer cases, such as a second NACK
-  during a resend of several frames, may not fit. Twenty-eight steps are about 14 cycles
+  after the buffer has been reused from its start (``retry_cover``). Longer cases, such
+  as a second NACK during a resend of several frames, may not fit. Twenty-eight steps are about 14 cycles
   of each clock, which does not wrap the elastic buffer pointers.
 - The sequence width (7 bits) and the 64 descriptors of ``sdl_rtx_retry`` are fixed by the
   package, which keeps that proof from closing by induction.

@@ -1,8 +1,9 @@
 # FORMAL
-# SymbiYosys proofs in dv/formal. Yosys does not accept the implication assertions at the
-# end of the RTL modules, so the proofs read a copy of rtl/ in which those blocks are
-# switched off. The RAM wrappers keep their behavioral models, because SYNTHESIS is not set.
-FORMAL_PROOFS := deskew eb eb_two_clocks mac retry
+# SymbiYosys proofs in dv/formal, and cover runs that show each harness reaching the case
+# it is written for. Yosys does not accept the implication assertions at the end of the
+# RTL modules, so the proofs read a copy of rtl/ in which those blocks are switched off.
+# The RAM wrappers keep their behavioral models, because SYNTHESIS is not set.
+FORMAL_PROOFS := deskew eb eb_two_clocks mac retry deskew_cover eb_cover mac_cover retry_cover
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SIM_SEEDS := 1 2 3
 SBY ?= sby

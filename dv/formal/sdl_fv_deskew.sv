@@ -153,7 +153,7 @@ module sdl_fv_deskew #(
   always_ff @(posedge clk) begin
     c_both_out :
     cover (rst_n && second_out && !first_q.armed && second_q.ahead == '0
-        && count_q == LEVEL_W'(DEPTH));
+        && count_q == LEVEL_W'(DEPTH + 1));
   end
 `else
   // SIMULATION TWINS
