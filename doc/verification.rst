@@ -1056,13 +1056,14 @@ Formal proofs
 SymbiYosys proves the properties that simulation reaches worst on four units, at small
 sizes. Each proof has a harness in ``dv/formal`` that instantiates the unit, leaves its
 inputs free apart from the rules listed below, and keeps its own account of what must
-come out. ``make formal`` runs every proof and fails on a failed, undecided or unfinished
-proof. Yosys takes a formal property as an immediate assertion or a clocked assertion of
-one expression, so each harness writes its properties that way over registered history
-and repeats them as concurrent SVA for Verilator.
+come out. ``make formal-proofs`` runs every proof and fails on a failed, undecided or
+unfinished proof, and ``make formal`` runs it and then the simulation twins below.
+Yosys takes a formal property as an immediate assertion or a clocked assertion of one
+expression, so each harness writes its properties that way over registered history and
+repeats them as concurrent SVA for Verilator.
 
 Yosys does not accept the implication assertions at the end of the RTL modules, so the
-proofs read a copy of ``rtl/`` in which those blocks are switched off (``make formal``
+proofs read a copy of ``rtl/`` in which those blocks are switched off (the make target
 makes the copy in the build folder). ``SYNTHESIS`` is not defined, so the RAM wrappers
 use their behavioral models.
 
@@ -1107,13 +1108,13 @@ use their behavioral models.
      - BMC, 16 cycles
      - no failure within 16 cycles
 
-``make formal`` also runs one cover check per harness (``deskew_cover``, ``eb_cover``,
+``make formal-proofs`` also runs one cover check per harness (``deskew_cover``, ``eb_cover``,
 ``mac_cover`` and ``retry_cover``), which fails unless the harness reaches its case:
 the second tracked word leaving a full FIFO, a tracked entry leaving after the storage
 address has wrapped, a take of all the remaining credit, and a resend of a tracked word after the
 retry buffer has been reused from its start (at cycle 13, within the 16 of ``retry``).
 
-In one run of ``make formal`` on a machine whose 8 cores were fully loaded by other work,
+In one run of ``make formal-proofs`` on a machine whose 8 cores were fully loaded by other work,
 the proofs took 12, 2, 26, 10 and 34 seconds in the order of the table, the cover checks
 11 seconds together, and the target 94 seconds in all. The bounded proofs grow fast with depth. ``retry`` has taken up to
 80 seconds for 16 cycles and more than a minute for each further cycle.

@@ -8,7 +8,9 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_SIM_SEEDS := 1 2 3
 SBY ?= sby
 
-.PHONY: formal formal-sim
+.PHONY: formal formal-proofs formal-sim
+
+formal: formal-proofs formal-sim
 
 $(FORMAL_DIR)/rtl/sdl.f: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 	@rm -rf $(FORMAL_DIR)/rtl
@@ -16,7 +18,7 @@ $(FORMAL_DIR)/rtl/sdl.f: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 	@cp rtl/*.sv rtl/*.svh rtl/sdl.f $(FORMAL_DIR)/rtl/
 	@sed -i 's/^`ifndef SYNTHESIS$$/`ifdef SDL_RTL_SVA/' $(FORMAL_DIR)/rtl/*.sv
 
-formal: $(FORMAL_DIR)/rtl/sdl.f
+formal-proofs: $(FORMAL_DIR)/rtl/sdl.f
 	@failed=""; \
 	for p in $(FORMAL_PROOFS); do \
 	  start=$$(date +%s); \
