@@ -1091,8 +1091,8 @@ use their behavioral models.
    * - ``eb_two_clocks``
      - ``sdl_lane_eb``, two free clocks
      - as ``eb``
-     - BMC, 28 steps
-     - no failure within 28 steps
+     - k-induction, depth 16 steps
+     - proved
    * - ``mac``
      - ``sdl_mac``, small build (2 VCs)
      - no take exceeds the far end's credit, the credit output never exceeds it, a grant
@@ -1108,16 +1108,18 @@ use their behavioral models.
      - BMC, 16 cycles
      - no failure within 16 cycles
 
-``make formal-proofs`` also runs one cover check per harness (``deskew_cover``, ``eb_cover``,
-``mac_cover`` and ``retry_cover``), which fails unless the harness reaches its case:
-the second tracked word leaving a full FIFO, a tracked entry leaving after the storage
-address has wrapped, a take of all the remaining credit, and a resend of a tracked word after the
+``make formal-proofs`` also runs one cover check per harness (``deskew_cover``,
+``eb_cover``, ``eb_two_clocks_cover``, ``mac_cover`` and ``retry_cover``), which fails
+unless the harness reaches its case under its rules: the second tracked word leaving a
+full FIFO, a tracked entry leaving after the storage address has wrapped (step 50 with two
+clocks), a take of all the remaining credit, and a resend of a tracked word after the
 retry buffer has been reused from its start (at cycle 13, within the 16 of ``retry``).
 
-In one run of ``make formal-proofs`` on a machine whose 8 cores were fully loaded by other work,
-the proofs took 12, 2, 26, 10 and 34 seconds in the order of the table, the cover checks
-11 seconds together, and the target 94 seconds in all. The bounded proofs grow fast with depth. ``retry`` has taken up to
-80 seconds for 16 cycles and more than a minute for each further cycle.
+In one run of ``make formal`` from an empty build folder, on a machine whose 8 cores
+were loaded about four times over by other work, the proofs took 12, 2, 5, 9 and 30
+seconds in the order of the table, the cover checks 12 seconds together, and the whole
+target with the simulation twins 90 seconds. ``retry`` grows fast with depth. It has taken
+up to 80 seconds for 16 cycles, and each further cycle more than a minute.
 
 Harness rules
 ~~~~~~~~~~~~~
@@ -1131,7 +1133,8 @@ Every harness holds reset in the first cycle and may assert it again at any time
   free bit with the rest zero, which is enough because the buffer never looks at the word.
   Both sides share one reset. In ``eb_two_clocks`` the rising edges of the two clocks
   alternate, and two may fall on one step, which is equal frequency at any phase and with
-  jitter. A frequency offset is not modelled there, so CC deletion is exercised but never
+  jitter. Every step outside reset has a rising edge, because a step without one changes
+  no state. A frequency offset is not modelled, so CC deletion is exercised but never
   needed.
 - ``mac``: FCTs, ``frame_done``, ``txb_words_ready``, ``retry_free_words``, ``link_up``,
   ``slot_tick``, ``slot_wr`` and all of ``ctrl`` are free in every cycle. VC numbers are
@@ -1151,7 +1154,7 @@ Every harness holds reset in the first cycle and may assert it again at any time
   frames whose END has been loaded, with numbers up to 3 past the acknowledged one. The
   resend stream is taken one frame at a time at any pace.
 
-The ``eb`` induction also proves invariants that tie the harness counts to the pointers
+The ``eb`` inductions also prove invariants that tie the harness counts to the pointers
 inside ``sdl_lane_eb``: the counts match the binary pointers, the Gray pointers match the
 binary ones, each side's fill lies between the true fill and the limit of 8 (the same
 statements as ``a_write_fill_legal`` and ``a_read_fill_legal``), and a tracked entry still
@@ -1195,19 +1198,71 @@ tracked words for ``retry``).
 Seeds 1, 2 and 3 pass, each in a few seconds. With the read address of the elastic
 buffer storage moved by one entry, the simulation stops on ``a_first_in_order``.
 
+Faults that the proofs catch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+To check the harnesses we put one-line faults into copies of ``rtl/`` by hand and ran the
+proof on each copy. These are deliberate test bugs, outside every make target and apart
+from the mutant table. Every one stopped its proof. A failure means a counterexample, and
+undecided means the induction step failed and the base case of the proof's depth passed,
+which ``make formal`` also counts as a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Fault in the copy
+     - Outcome
+   * - ``deskew``
+     - full one word early (``stored == DEPTH - 1``)
+     - fails ``p_overflow``
+   * - ``deskew``
+     - write address wrong on the second pass (top pointer bit folded in)
+     - fails ``p_second_in_order``
+   * - ``deskew``
+     - head dropped on a push without a pop
+     - fails ``p_level``
+   * - ``eb``, ``eb_two_clocks``
+     - storage read one entry ahead
+     - fails ``p_first_in_order``, ``p_second_in_order``
+   * - ``eb_two_clocks``
+     - every word, not only CC, dropped above the high mark
+     - undecided on ``p_data_accepted``
+   * - ``eb_two_clocks``
+     - write pointer copy one ahead before its synchronizer
+     - fails ``p_read_fill``
+   * - ``mac``
+     - credit left out of the grant length
+     - fails ``p_grant_within_credit``
+   * - ``mac``
+     - FCT credited twice over
+     - fails ``p_credit_within_model``
+   * - ``mac``
+     - a take no longer marks the pipeline stale
+     - undecided on ``p_grant_within_credit``
+   * - ``retry``
+     - rewind restarts one frame past the oldest unacknowledged one
+     - fails ``p_resend_order``
+   * - ``retry``
+     - release reads the first entry of the wrong frame, so the tail runs ahead
+     - fails ``p_resent_word``
+   * - ``retry``
+     - word fetch does not advance within a frame
+     - fails ``p_resent_word``
+
 Limits of the proofs
 ~~~~~~~~~~~~~~~~~~~~
 
-- ``retry`` and ``eb_two_clocks`` are bounded. Sixteen cycles reach a resend of a word
-  after the buffer has been reused from its start (``retry_cover``). Longer cases, such
-  as a second NACK during a resend of several frames, may not fit. Twenty-eight steps are about 14 cycles
-  of each clock, which does not wrap the elastic buffer pointers.
+- ``retry`` is bounded. Sixteen cycles reach a resend of a word after the buffer has been
+  reused from its start (``retry_cover``). Longer cases, such as a second NACK during a
+  resend of several frames, may not fit.
 - The sequence width (7 bits) and the 64 descriptors of ``sdl_rtx_retry`` are fixed by the
   package, which keeps that proof from closing by induction.
 - The ``retry`` harness is a model of the frame builder, not ``sdl_rtx_frame`` itself, so
   the fit check and rollback of the real frame builder are not part of the proof.
-- ``eb`` treats ``rx_clk`` and ``clk`` as one clock, so the Gray pointer logic is proved
-  there without its clock crossing.
+- The clock model of ``eb_two_clocks`` moves a pointer copy through the synchronizers
+  as a whole word, so it says nothing about metastability or skew between bits, which the
+  Gray code is there for. ``eb`` proves the same properties with one clock.
 - The ``mac`` proof takes ``frame_done`` free, so it shows that credit holds whatever the
   frame builder reports, but not that the held words follow it.
 

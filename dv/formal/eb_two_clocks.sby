@@ -1,15 +1,17 @@
 [options]
-mode bmc
-depth 28
+mode prove
+depth 16
 multiclock on
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang --no-synthesis-define -D FORMAL -F rtl/sdl.f sdl_fv_eb.sv --top sdl_fv_eb
+read_verilog -formal sdl_fv_edges.v
+read_slang --no-synthesis-define -D FORMAL -D SDL_FV_TWO_CLOCKS -F rtl/sdl.f sdl_fv_eb.sv --top sdl_fv_eb
 prep -top sdl_fv_eb
 
 [files]
 rtl $SDL_FORMAL_RTL
 dv/formal/sdl_fv_eb.sv
+dv/formal/sdl_fv_edges.v

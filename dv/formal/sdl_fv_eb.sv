@@ -155,7 +155,9 @@ module sdl_fv_eb
   // CLOCKS AND RESET
   // Both clocks have the same frequency and any phase. Each clock counts its own edges,
   // and the counts never drift more than one apart, so the rising edges alternate and two
-  // may fall on one step. Reset is held until both clocks have had an edge.
+  // may fall on one step. With two clocks every proof step outside reset has a rising
+  // edge, because a step without one changes no state. Reset is held until both clocks
+  // have had an edge.
   logic [1:0] wr_edges_q = '0;
   logic [1:0] rd_edges_q = '0;
   logic       wr_started_q = 1'b0;
@@ -173,6 +175,22 @@ module sdl_fv_eb
     rd_edges_q   <= rd_edges_q + 2'd1;
     rd_started_q <= 1'b1;
   end
+
+`ifdef SDL_FV_TWO_CLOCKS
+  logic wr_rise;
+  logic rd_rise;
+
+  sdl_fv_edges u_edges (
+      .wr_clk (wr_clk),
+      .rd_clk (rd_clk),
+      .wr_rise(wr_rise),
+      .rd_rise(rd_rise)
+  );
+
+  always_comb begin
+    assume (wr_rise || rd_rise || !rst_n);
+  end
+`endif
 
   always_comb begin
     assume (edge_lead != 2'd2);
