@@ -3,8 +3,8 @@
 # it is written for. Yosys does not accept the implication assertions at the end of the
 # RTL modules, so the proofs read a copy of rtl/ in which those blocks are switched off.
 # The RAM wrappers keep their behavioral models, because SYNTHESIS is not set.
-FORMAL_PROOFS := deskew eb eb_two_clocks mac retry deskew_cover eb_cover eb_two_clocks_cover mac_cover \
-  retry_cover
+FORMAL_PROOFS := deskew eb eb_two_clocks mac retry \
+  deskew_cover eb_cover eb_two_clocks_cover mac_cover retry_cover
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SIM_SEEDS := 1 2 3
 SBY ?= sby

@@ -3,7 +3,7 @@ module sdl_fv_eb
   import sdl_pkg::*;
   import sdl_lane_pkg::*;
 #(
-    parameter int unsigned WAIT_LIMIT = 24,  // read cycles an entry may wait for a read
+    parameter int unsigned WAIT_LIMIT = 24,  // read cycles without a read while entries are held
     parameter int unsigned DATA_BITS = 1,  // free low bits of the word, the rest are zero
     localparam int unsigned COUNT_W = EB_PTR_W + 1,
     localparam int unsigned WAIT_W = 5
@@ -59,6 +59,7 @@ module sdl_fv_eb
       .rd_entry  (rd_entry)
   );
 
+  // COMPARED BITS
   // Only the bits that the stimulus drives are compared. The rest are written as zero, and
   // leaving them out keeps the unused storage bits out of the proof.
   localparam int unsigned FLAG_W = $bits(sdl_lane_rx_entry_t) - $bits(sdl_word_t);
@@ -247,7 +248,8 @@ module sdl_fv_eb
   assert property (@(posedge rd_clk) disable iff (!rst_n) first_out |-> rd_driven == first_q.entry);
 
   a_second_in_order :
-  assert property (@(posedge rd_clk) disable iff (!rst_n) second_out |-> rd_driven == second_q.entry);
+  assert property (@(posedge rd_clk) disable iff (!rst_n)
+      second_out |-> rd_driven == second_q.entry);
 
   a_data_accepted :
   assert property (@(posedge wr_clk) disable iff (!rst_n) wr_valid && !wr_entry.cc |-> accepted);

@@ -335,7 +335,8 @@ module sdl_fv_retry
 `else
   // SIMULATION TWINS
   a_resent_word :
-  assert property (@(posedge clk) disable iff (!rst_n) word_check |-> rs_words[0].data[DATA_BITS-1:0] == track_q.data);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word_check |-> rs_words[0].data[DATA_BITS-1:0] == track_q.data);
 
   a_resent_length :
   assert property (@(posedge clk) disable iff (!rst_n)
