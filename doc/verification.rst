@@ -1170,8 +1170,8 @@ rules, and the MAC stimulus also keeps FCTs within the far receive buffer and re
 every taken frame in full, as the RTL assertions of ``sdl_mac`` expect. The two elastic
 buffers are written on clocks 100 ppm slower and 100 ppm faster than ``clk``, so here CC
 deletion and insertion are both needed. A run lasts 200,000 cycles with a reset about
-every 20,000 and fails unless each harness checked at least 1,000 words or takes (100
-tracked words for ``retry``).
+every 20,000. It fails unless each FIFO harness checked at least 1,000 tracked words, the
+MAC made 1,000 takes, and ``retry`` resent 1,000 frames and 100 tracked words.
 
 .. list-table::
    :header-rows: 1
