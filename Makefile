@@ -148,5 +148,8 @@ model:
 # SYNTHESIS AND TIMING (outside CI)
 -include syn/synth.mk
 
+# FORMAL PROOFS
+include dv/formal/formal.mk
+
 clean:
 	rm -rf $(BUILD)

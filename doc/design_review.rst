@@ -101,7 +101,8 @@ is listed in :doc:`known_issues`.
      - data corruption
      - A frame's length also takes the data retry buffer's free space into account, and
        FULL is sent when a waiting frame lacks space.
-     - ``retry_full_reconnect`` (``make test-top``, ``make test-large``)
+     - ``retry_full_reconnect`` (``make test-top``, ``make test-large``), and the
+       bounded ``retry`` proof that no unacknowledged word is overwritten (``make formal``)
    * - DR-10
      - With 2 KiB of receive buffer per VC and a 100 m cable, credit returns about 480
        cycles after it is spent, so one VC alone reaches only about 11 Gb/s.

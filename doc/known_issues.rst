@@ -37,7 +37,16 @@ Not yet tested
   model is independent.
 - CREDIT_VIOLATION and its counters (no testbench far end breaks the credit rule),
   counter saturation, the same-cycle register cases of :doc:`registers`, and PPROT.
-- Coverage and formal proofs are not set up.
+- Coverage is not set up.
+- The formal proof of the data retry buffer (``retry``, ``make formal``) is bounded to 16
+  cycles, because the sequence width and the 64 descriptors are fixed in the package, and
+  its frame builder is a model of the documented rules, not ``sdl_rtx_frame``.
+- The two-clock elastic buffer proof assumes equal clock frequencies and moves the
+  synchronized pointers as whole words, so it covers neither a frequency offset nor bit
+  skew.
+- The proofs read a copy of ``rtl/`` in which every ```ifndef SYNTHESIS`` block is switched
+  off, because Yosys does not take the implication assertions. Logic placed in such a
+  block would drop out of the proofs unnoticed.
 - ``make test`` simulates the behavioural RAM models only. The RAM wrappers as synthesis
   maps them are checked by ``make synth-ram-check``, which is not part of CI.
 - Mutants of ``sdl_mlane``, ``sdl_vcb`` and ``sdl_mgmt`` are in the table but not yet

@@ -40,7 +40,7 @@ register header in `sw/sdl_lnk_regs.h`.
 ## Running
 
 The test command, which `.ci/run` calls, is
-`make lint elab && make -j8 tbs && make test && make synth-ram-check && make mutants-ci`.
+`make lint elab && make -j8 tbs && make test && make synth-ram-check && make formal && make mutants-ci`.
 
 | Target | What it runs |
 |---|---|
@@ -49,11 +49,12 @@ The test command, which `.ci/run` calls, is
 | `make tbs` | builds the eight testbench binaries (run it with `-j8`) |
 | `make test` | the unit testbenches of `sdl_lane`, the multi-lane receiver, the data link layer (`sdl_rtx` and `sdl_rrx` back to back) and `sdl_mac`, and the top-level tests of two codecs back to back, each in the small and the large build where it applies |
 | `make synth-ram-check` | the RAM wrappers as synthesis maps them, on models of the memory macros |
+| `make formal` | SymbiYosys proofs of the deskew FIFO, the elastic buffer (one clock and two free clocks) and the MAC credit rule, a bounded proof (16 cycles) of the data retry buffer, and their simulation twins in Verilator |
 | `make mutants-ci` | the mutants of `sdl_lane`, `sdl_rtx`, `sdl_rrx` and `sdl_mac` from `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its test (`make mutants` runs every row) |
 | `make synth`, `make synth-units` | synthesis and timing for ASAP7, and cells per unit (not part of CI) |
 | `make model` | the Murphi models of the retry protocol (needs the `rumur` package, not part of CI) |
 
-Tools used: Verilator 5.052, slang, Yosys with the slang front end, eqy, Python 3, the
+Tools used: Verilator 5.052, slang, Yosys with the slang front end, eqy, SymbiYosys with Yices, Python 3, the
 OpenROAD flow scripts for `make synth`, and rumur for `make model`.
 
 ## Measured results
