@@ -4,7 +4,7 @@ SYN_BUILDS := large small
 OPENROAD  ?= openroad
 
 .PHONY: synth $(addprefix synth-,$(SYN_BUILDS)) synth-units $(addprefix synth-units-,$(SYN_BUILDS)) \
-        synth-ram-check
+        synth-sdc-check $(addprefix synth-sdc-check-,$(SYN_BUILDS)) synth-ram-check
 
 synth: $(addprefix synth-,$(SYN_BUILDS))
 	@echo "build   std cells   std cell area um2   macros   macro area um2   worst setup slack ps"
@@ -61,6 +61,40 @@ $(addprefix synth-units-,$(SYN_BUILDS)): synth-units-%:
 	  print-LIB_FILES | sed -n 's/^LIB_FILES: //p' > $(SYN_DIR)/$*-units/libs.txt
 	python3 syn/units.py $(SYN_DIR)/$*-units/units.json $(SYN_DIR)/$*-units/units.txt \
 	  $$(cat $(SYN_DIR)/$*-units/libs.txt)
+
+# CONSTRAINTS ON EACH UNIT
+# The one SDC is loaded on every block of the layout plan and on the build top, each linked
+# from the netlist of synth-units. Each must have every port delayed, every endpoint
+# constrained and a setup path in every clock.
+SDC_CHECK_BLOCKS = sdl_lane sdl_mlane sdl_rtx sdl_rrx sdl_vcb sdl_mac sdl_mgmt
+
+synth-sdc-check: $(addprefix synth-sdc-check-,$(SYN_BUILDS))
+
+$(addprefix synth-sdc-check-,$(SYN_BUILDS)): synth-sdc-check-%:
+	@test -f $(SYN_DIR)/$*-units/results/asap7/sdl_codec_$*/base/1_2_yosys.v \
+	  || (echo "synth-sdc-check-$*: run make synth-units-$* first"; exit 1)
+	@mkdir -p $(SYN_DIR)/$*-sdc
+	cd $(SYN_DIR)/$*-units && MAKEFLAGS= $(MAKE) -s -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BUILD=$* WORK_HOME=$(SYN_DIR)/$*-units \
+	  print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS print-WC_LIB_FILES \
+	  > $(SYN_DIR)/$*-sdc/platform.txt
+	@for block in sdl_codec_$* $(SDC_CHECK_BLOCKS); do \
+	  SDL_NETLIST=$(SYN_DIR)/$*-units/results/asap7/sdl_codec_$*/base/1_2_yosys.v \
+	  SDL_UNIT=$$block SDL_OUT=$(SYN_DIR)/$*-sdc/$$block.txt SDL_SDC=syn/constraint.sdc \
+	  SDL_TECH_LEF="$$(sed -n 's/^TECH_LEF: //p' $(SYN_DIR)/$*-sdc/platform.txt)" \
+	  SDL_LEFS="$$(sed -n 's/^SC_LEF: //p; s/^ADDITIONAL_LEFS: //p' $(SYN_DIR)/$*-sdc/platform.txt)" \
+	  SDL_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(SYN_DIR)/$*-sdc/platform.txt)" \
+	  $(OPENROAD) -exit -no_init -no_splash syn/sdc_check.tcl > $(SYN_DIR)/$*-sdc/$$block.log 2>&1 \
+	  || { grep -h "error\|ERROR" $(SYN_DIR)/$*-sdc/$$block.log; \
+	       echo "synth-sdc-check-$*: $$block failed"; exit 1; }; \
+	  test -f $(SYN_DIR)/$*-sdc/$$block.txt || { echo "synth-sdc-check-$*: no report of $$block"; exit 1; }; \
+	done
+	@echo "block              receive clocks   sync cells   ports   worst setup slack ps"
+	@for block in sdl_codec_$* $(SDC_CHECK_BLOCKS); do \
+	  awk -v b=$$block '/^receive_clocks /{r=$$2} /^sync_cells /{c=$$2} /^ports /{p=$$2} \
+	    /^slack /{s=s " " $$2 "=" $$3} END{printf "%-18s %14s %12s %7s  %s\n", b, r, c, p, s}' \
+	    $(SYN_DIR)/$*-sdc/$$block.txt; \
+	done
 
 # MAPPED WRAPPER CHECK
 # The RAM wrappers as synthesis maps them, on simulation models of the macros, against a

@@ -75,7 +75,7 @@ foreach from $clocks {
       incr crossings
       set start_pin [get_full_name [get_property $end startpoint]]
       set end_pin [get_full_name [get_property $end endpoint]]
-      if {[string match {*_sync.meta*} $end_pin] || [string match {*u_eb.u_storage.*} $start_pin]} {
+      if {[string match {*_sync?meta*} $end_pin] || [string match {*u_eb?u_storage?*} $start_pin]} {
         continue
       }
       incr unexpected
