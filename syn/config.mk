@@ -1,10 +1,17 @@
 # BUILD
+# SDL_BLOCK names one unit to be taken alone for layout, with its default parameters, which
+# are those of the large build. Without it the whole build top is taken.
 SDL_BUILD ?= large
+SDL_BLOCK ?=
 SDL_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
+ifeq ($(SDL_BLOCK),)
 export DESIGN_NAME = sdl_codec_$(SDL_BUILD)
-export DESIGN_NICKNAME = sdl_codec_$(SDL_BUILD)
+else
+export DESIGN_NAME = $(SDL_BLOCK)
+endif
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 # SOURCES
 export VERILOG_FILES = $(addprefix $(SDL_ROOT)/rtl/,$(filter %.sv,$(shell cat $(SDL_ROOT)/rtl/sdl.f)))

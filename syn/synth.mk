@@ -4,7 +4,7 @@ SYN_BUILDS := large small
 OPENROAD  ?= openroad
 
 .PHONY: synth $(addprefix synth-,$(SYN_BUILDS)) synth-units $(addprefix synth-units-,$(SYN_BUILDS)) \
-        synth-sdc-check $(addprefix synth-sdc-check-,$(SYN_BUILDS)) synth-ram-check
+        synth-sdc-check $(addprefix synth-sdc-check-,$(SYN_BUILDS)) synth-ram-check pnr
 
 synth: $(addprefix synth-,$(SYN_BUILDS))
 	@echo "build   std cells   std cell area um2   macros   macro area um2   worst setup slack ps"
@@ -95,6 +95,38 @@ $(addprefix synth-sdc-check-,$(SYN_BUILDS)): synth-sdc-check-%:
 	    /^slack /{s=s " " $$2 "=" $$3} END{printf "%-18s %14s %12s %7s  %s\n", b, r, c, p, s}' \
 	    $(SYN_DIR)/$*-sdc/$$block.txt; \
 	done
+
+# LAYOUT
+# The stock flow takes PNR_BLOCK alone from the same configuration and SDC, through routing
+# and extraction. The target fails on an unrouted net, a router DRC violation or a negative
+# setup or hold slack at either corner.
+PNR_BLOCK ?= sdl_lane
+PNR_DIR = $(SYN_DIR)/pnr-$(PNR_BLOCK)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_BLOCK)/base
+
+pnr:
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
+	@mkdir -p $(PNR_DIR)
+	cd $(PNR_DIR) && MAKEFLAGS= TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BLOCK=$(PNR_BLOCK) WORK_HOME=$(PNR_DIR) \
+	  NUM_CORES=$(SYN_CORES) finish > $(PNR_DIR)/flow.log 2>&1 \
+	  || (tail -30 $(PNR_DIR)/flow.log; exit 1)
+	cd $(PNR_DIR) && MAKEFLAGS= $(MAKE) -s -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BLOCK=$(PNR_BLOCK) WORK_HOME=$(PNR_DIR) \
+	  print-WC_LIB_FILES print-BC_LIB_FILES > $(PNR_DIR)/libs.txt
+	SDL_RESULTS=$(PNR_RESULTS) SDL_OUT=$(PNR_DIR)/summary.txt \
+	  SDL_WC_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(PNR_DIR)/libs.txt)" \
+	  SDL_BC_LIBS="$$(sed -n 's/^BC_LIB_FILES: //p' $(PNR_DIR)/libs.txt)" \
+	  $(OPENROAD) -exit -no_init -no_splash syn/pnr_report.tcl > $(PNR_DIR)/report.log 2>&1 \
+	  || (tail -30 $(PNR_DIR)/report.log; exit 1)
+	@drc=$$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' \
+	    $(PNR_DIR)/logs/asap7/$(PNR_BLOCK)/base/5_2_route.log | tail -1); \
+	  test -n "$$drc" || { echo "pnr: no violation count in the route log"; exit 1; }; \
+	  echo "drc_violations $$drc" >> $(PNR_DIR)/summary.txt
+	@cat $(PNR_DIR)/summary.txt
+	@awk '/^unrouted_nets / && $$2 != 0 {bad = 1} /^drc_violations / && $$2 != 0 {bad = 1} \
+	  /^(setup|hold) / && $$3 < 0 {bad = 1} END {exit bad}' $(PNR_DIR)/summary.txt \
+	  || (echo "pnr: $(PNR_BLOCK) does not meet the layout criteria"; exit 1)
 
 # MAPPED WRAPPER CHECK
 # The RAM wrappers as synthesis maps them, on simulation models of the macros, against a
