@@ -30,7 +30,8 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%:
 	  SDL_LIBS="$$(cat $(SYN_DIR)/$*/wc_libs.txt)" SDL_OUT=$(SYN_DIR)/$* \
 	  $(OPENROAD) -exit -no_init -no_splash syn/timing.tcl > $(SYN_DIR)/$*/timing.log 2>&1 \
 	  || (tail -30 $(SYN_DIR)/$*/timing.log; exit 1)
-	@for key in std_cells std_cell_area macros macro_area unexpected_crossings "slack clk"; do \
+	@for key in std_cells std_cell_area macros macro_area unexpected_crossings "slack clk" \
+	  "watched column_recall" "watched TX_head_pointer" "watched RX_head_pointer"; do \
 	  grep -q "^$$key " $(SYN_DIR)/$*/summary.txt \
 	    || (echo "synth-$*: summary has no '$$key' line"; exit 1) || exit 1; \
 	done
