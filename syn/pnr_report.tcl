@@ -16,7 +16,7 @@ read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
 
 set summary [open $out w]
-puts $summary "block [get_name [current_design]]"
+puts $summary "block [current_design]"
 
 # ROUTED NETS
 # A net with two or more pins counts as routed when it has detailed route wires.
@@ -49,12 +49,20 @@ puts $summary "unrouted_nets $unrouted"
 # Setup, hold, recovery and removal are all checked now that the resets are buffered.
 foreach corner {WC BC} {
   foreach {kind delay} {setup max hold min} {
+    # One path comes back per path group, not sorted across groups.
     set ends [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
     if {[llength $ends] == 0} {
       puts "error: no $kind path at corner $corner"
       exit 1
     }
-    puts $summary [format "%s %s %.1f" $kind $corner [get_property [lindex $ends 0] slack]]
+    set worst [lindex $ends 0]
+    foreach end $ends {
+      if {[get_property $end slack] < [get_property $worst slack]} {
+        set worst $end
+      }
+    }
+    puts $summary [format "%s %s %.1f %s" $kind $corner [get_property $worst slack] \
+                     [get_full_name [get_property $worst endpoint]]]
   }
 }
 close $summary
