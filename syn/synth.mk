@@ -125,6 +125,10 @@ pnr:
 	  test -n "$$drc" || { echo "pnr: no violation count in the route log"; exit 1; }; \
 	  echo "drc_violations $$drc" >> $(PNR_DIR)/summary.txt
 	@cat $(PNR_DIR)/summary.txt
+	@for key in unrouted_nets drc_violations "setup WC" "hold WC" "setup BC" "hold BC"; do \
+	  grep -q "^$$key " $(PNR_DIR)/summary.txt \
+	    || { echo "pnr: summary has no '$$key' line"; exit 1; }; \
+	done
 	@awk '/^unrouted_nets / && $$2 != 0 {bad = 1} /^drc_violations / && $$2 != 0 {bad = 1} \
 	  /^(setup|hold) / && $$3 < 0 {bad = 1} END {exit bad}' $(PNR_DIR)/summary.txt \
 	  || (echo "pnr: $(PNR_BLOCK) does not meet the layout criteria"; exit 1)
