@@ -20,8 +20,10 @@ are in the README and in :doc:`verification`.
   stood in front of a slot start reached 3 (5 in the small build), against a worst case
   of one or two per VC, because the FCT generator cannot be driven that far from the
   ports.
-- Timing after placement and routing (``make pnr``) and hold at the fast corner are not
-  run. ``make synth`` times the synthesized netlist before placement only.
+- ``make pnr`` has been run on ``sdl_lane`` alone (every net routed, no router violation,
+  no negative setup or hold slack at either corner). The other blocks of the layout plan
+  are not run, and the reduced one-VC ``sdl_vcb`` needs a configuration override that
+  ``syn/config.mk`` does not pass yet. The gate-level check from X in Icarus is not set up.
 
 Not yet tested
 --------------
@@ -61,7 +63,8 @@ Weaknesses found by reasoning or by unit harnesses
   above 8 words can keep a column from completing. An Active but silent lane gives error
   words, and so a NACK, up to 64 cycles before it leaves Active, so our ALIGN follows our
   NACK in that case (still one episode by reasoning). The column recall path makes
-  ``lane_stat`` to ``lane_tx_word`` combinational for one cycle.
+  ``lane_stat`` to ``lane_tx_word`` combinational for one cycle, with +2374 ps of slack in
+  the large build and +2775 ps in the small one (``make synth``).
 - ``sdl_rtx``: FULL is also sent while the main stream idles with less than 64 words of
   retry space free and a D frame unacknowledged, even when no VC has data waiting,
   because ``sdl_rtx`` cannot see data that ``sdl_mac`` does not grant. Broadcast frames
@@ -82,11 +85,11 @@ Weaknesses found by reasoning or by unit harnesses
 - Up to 16 FCT frames (two per VC) can stand in front of a slot start, against 8 in the
   plan's budget, because a VC with more than 496 words of room announces twice. The slot
   start figure is still within its target.
-- ``sdl_vcb`` took 58 % of the large build's standard cells, mostly in the multiplexers of
-  the shifting stage and prefetch registers of its VC buffers (:doc:`implementation`).
-  These registers are now rings addressed by pointers, which a plain Yosys count puts at
-  about a third fewer cells per buffer. ``make synth`` and ``make synth-units`` have not
-  been run on that version, so its area and the timing of its new head-word select are
-  not measured.
+- The VC buffers take 55 % of the large build's standard cells (122,318, ``make
+  synth-units``). The rings cut a TX buffer by 14 to 20 % and an RX buffer by 3 to 9 %
+  against the shifting version, and a buffer is still about 7,500 cells.
+- ``sdl_rtx``: a NACK input reaches ``txb_take`` in the same cycle, 1,616 ps inside the
+  unit, which leaves +304 ps with 20 % port budgets before wires (``make
+  synth-sdc-check``). It does not fail, but it may after a unit-by-unit layout.
 - ``sdl_mgmt`` keeps a flip-flop shadow of the slot table for read-back (512 flip-flops and
   a 64-way multiplexer), which a read port on the table in ``sdl_mac`` could replace.

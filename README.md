@@ -51,7 +51,8 @@ The test command, which `.ci/run` calls, is
 | `make synth-ram-check` | the RAM wrappers as synthesis maps them, on models of the memory macros |
 | `make formal` | SymbiYosys proofs of the deskew FIFO, the elastic buffer (one clock and two free clocks) and the MAC credit rule, a bounded proof (16 cycles) of the data retry buffer, and their simulation twins in Verilator |
 | `make mutants-ci` | the mutants of `sdl_lane`, `sdl_rtx`, `sdl_rrx` and `sdl_mac` from `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its test (`make mutants` runs every row) |
-| `make synth`, `make synth-units` | synthesis and timing for ASAP7, and cells per unit (not part of CI) |
+| `make synth`, `make synth-units`, `make synth-sdc-check` | synthesis and timing for ASAP7, cells per unit, and the one SDC loaded on every unit (not part of CI) |
+| `make pnr` | one unit (`PNR_BLOCK`, `sdl_lane` by default) through the stock layout flow to routed nets, with setup and hold at both corners (not part of CI) |
 | `make model` | the Murphi models of the retry protocol (needs the `rumur` package, not part of CI) |
 
 Tools used: Verilator 5.052, slang, Yosys with the slang front end, eqy, SymbiYosys with Yices, Python 3, the
@@ -74,13 +75,13 @@ The targets are the requirements' figures, measured in the large build by `make 
 
 | Figure | Large build | Small build | Measured by |
 |---|---|---|---|
-| Standard cells after synthesis | 221,658 | 51,657 | `make synth` |
+| Standard cells after synthesis | 215,044 | 51,827 | `make synth` |
 | Memory macros | 97 | 23 | `make synth` |
-| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1571 ps | +1888 ps | `make synth` |
-| Worst setup slack on `rx_clk`, same conditions | +2027 ps | +2154 ps | `make synth` |
+| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1595 ps | +1888 ps | `make synth` |
+| Worst setup slack on `rx_clk`, same conditions | +2002 ps | +2109 ps | `make synth` |
+| Layout of `sdl_lane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 5,497 of 5,497, 0, +1839 / +2242 ps, +4.0 / +17.5 ps | | `make pnr` |
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
-`sdl_rrx` input, measured in the same run. The synthesis figures come from runs made before
-the last changes to `sdl_mlane`, `sdl_rtx`, `sdl_vcb` and the broadcast port (see
+`sdl_rrx` input, measured in the same run. The synthesis figures were taken from commit 801aedb (see
 `doc/implementation.rst`). `doc/known_issues.rst` lists the
 failing tests and what is not yet built or tested.
