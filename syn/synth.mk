@@ -4,7 +4,7 @@ SYN_BUILDS := large small
 OPENROAD  ?= openroad
 
 .PHONY: synth $(addprefix synth-,$(SYN_BUILDS)) synth-units $(addprefix synth-units-,$(SYN_BUILDS)) \
-        synth-ram-check
+        synth-sdc-check $(addprefix synth-sdc-check-,$(SYN_BUILDS)) synth-ram-check pnr
 
 synth: $(addprefix synth-,$(SYN_BUILDS))
 	@echo "build   std cells   std cell area um2   macros   macro area um2   worst setup slack ps"
@@ -30,7 +30,8 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%:
 	  SDL_LIBS="$$(cat $(SYN_DIR)/$*/wc_libs.txt)" SDL_OUT=$(SYN_DIR)/$* \
 	  $(OPENROAD) -exit -no_init -no_splash syn/timing.tcl > $(SYN_DIR)/$*/timing.log 2>&1 \
 	  || (tail -30 $(SYN_DIR)/$*/timing.log; exit 1)
-	@for key in std_cells std_cell_area macros macro_area unexpected_crossings "slack clk"; do \
+	@for key in std_cells std_cell_area macros macro_area unexpected_crossings "slack clk" \
+	  "watched column_recall" "watched TX_head_pointer" "watched RX_head_pointer"; do \
 	  grep -q "^$$key " $(SYN_DIR)/$*/summary.txt \
 	    || (echo "synth-$*: summary has no '$$key' line"; exit 1) || exit 1; \
 	done
@@ -61,6 +62,76 @@ $(addprefix synth-units-,$(SYN_BUILDS)): synth-units-%:
 	  print-LIB_FILES | sed -n 's/^LIB_FILES: //p' > $(SYN_DIR)/$*-units/libs.txt
 	python3 syn/units.py $(SYN_DIR)/$*-units/units.json $(SYN_DIR)/$*-units/units.txt \
 	  $$(cat $(SYN_DIR)/$*-units/libs.txt)
+
+# CONSTRAINTS ON EACH UNIT
+# The one SDC is loaded on every block of the layout plan and on the build top, each linked
+# from the netlist of synth-units. Each must have every port delayed, every endpoint
+# constrained and a setup path in every clock.
+SDC_CHECK_BLOCKS = sdl_lane sdl_mlane sdl_rtx sdl_rrx sdl_vcb sdl_mac sdl_mgmt
+
+synth-sdc-check: $(addprefix synth-sdc-check-,$(SYN_BUILDS))
+
+$(addprefix synth-sdc-check-,$(SYN_BUILDS)): synth-sdc-check-%:
+	@test -f $(SYN_DIR)/$*-units/results/asap7/sdl_codec_$*/base/1_2_yosys.v \
+	  || (echo "synth-sdc-check-$*: run make synth-units-$* first"; exit 1)
+	@mkdir -p $(SYN_DIR)/$*-sdc
+	cd $(SYN_DIR)/$*-units && MAKEFLAGS= $(MAKE) -s -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BUILD=$* WORK_HOME=$(SYN_DIR)/$*-units \
+	  print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS print-WC_LIB_FILES \
+	  > $(SYN_DIR)/$*-sdc/platform.txt
+	@for block in sdl_codec_$* $(SDC_CHECK_BLOCKS); do \
+	  SDL_NETLIST=$(SYN_DIR)/$*-units/results/asap7/sdl_codec_$*/base/1_2_yosys.v \
+	  SDL_UNIT=$$block SDL_OUT=$(SYN_DIR)/$*-sdc/$$block.txt SDL_SDC=syn/constraint.sdc \
+	  SDL_TECH_LEF="$$(sed -n 's/^TECH_LEF: //p' $(SYN_DIR)/$*-sdc/platform.txt)" \
+	  SDL_LEFS="$$(sed -n 's/^SC_LEF: //p; s/^ADDITIONAL_LEFS: //p' $(SYN_DIR)/$*-sdc/platform.txt)" \
+	  SDL_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(SYN_DIR)/$*-sdc/platform.txt)" \
+	  $(OPENROAD) -exit -no_init -no_splash syn/sdc_check.tcl > $(SYN_DIR)/$*-sdc/$$block.log 2>&1 \
+	  || { grep -h "error\|ERROR" $(SYN_DIR)/$*-sdc/$$block.log; \
+	       echo "synth-sdc-check-$*: $$block failed"; exit 1; }; \
+	  test -f $(SYN_DIR)/$*-sdc/$$block.txt || { echo "synth-sdc-check-$*: no report of $$block"; exit 1; }; \
+	done
+	@echo "block              receive clocks   sync cells   ports   worst setup slack ps"
+	@for block in sdl_codec_$* $(SDC_CHECK_BLOCKS); do \
+	  awk -v b=$$block '/^receive_clocks /{r=$$2} /^sync_cells /{c=$$2} /^ports /{p=$$2} \
+	    /^slack /{s=s " " $$2 "=" $$3} END{printf "%-18s %14s %12s %7s  %s\n", b, r, c, p, s}' \
+	    $(SYN_DIR)/$*-sdc/$$block.txt; \
+	done
+
+# LAYOUT
+# The stock flow takes PNR_BLOCK alone from the same configuration and SDC, through routing
+# and extraction. The target fails on an unrouted net, a router DRC violation or a negative
+# setup or hold slack at either corner.
+PNR_BLOCK ?= sdl_lane
+PNR_DIR = $(SYN_DIR)/pnr-$(PNR_BLOCK)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_BLOCK)/base
+
+pnr:
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
+	@mkdir -p $(PNR_DIR)
+	cd $(PNR_DIR) && MAKEFLAGS= TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BLOCK=$(PNR_BLOCK) WORK_HOME=$(PNR_DIR) \
+	  NUM_CORES=$(SYN_CORES) finish > $(PNR_DIR)/flow.log 2>&1 \
+	  || (tail -30 $(PNR_DIR)/flow.log; exit 1)
+	cd $(PNR_DIR) && MAKEFLAGS= $(MAKE) -s -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BLOCK=$(PNR_BLOCK) WORK_HOME=$(PNR_DIR) \
+	  print-WC_LIB_FILES print-BC_LIB_FILES > $(PNR_DIR)/libs.txt
+	SDL_RESULTS=$(PNR_RESULTS) SDL_OUT=$(PNR_DIR)/summary.txt \
+	  SDL_WC_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(PNR_DIR)/libs.txt)" \
+	  SDL_BC_LIBS="$$(sed -n 's/^BC_LIB_FILES: //p' $(PNR_DIR)/libs.txt)" \
+	  $(OPENROAD) -exit -no_init -no_splash syn/pnr_report.tcl > $(PNR_DIR)/report.log 2>&1 \
+	  || (tail -30 $(PNR_DIR)/report.log; exit 1)
+	@drc=$$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' \
+	    $(PNR_DIR)/logs/asap7/$(PNR_BLOCK)/base/5_2_route.log | tail -1); \
+	  test -n "$$drc" || { echo "pnr: no violation count in the route log"; exit 1; }; \
+	  echo "drc_violations $$drc" >> $(PNR_DIR)/summary.txt
+	@cat $(PNR_DIR)/summary.txt
+	@for key in unrouted_nets drc_violations "setup WC" "hold WC" "setup BC" "hold BC"; do \
+	  grep -q "^$$key " $(PNR_DIR)/summary.txt \
+	    || { echo "pnr: summary has no '$$key' line"; exit 1; }; \
+	done
+	@awk '/^unrouted_nets / && $$2 != 0 {bad = 1} /^drc_violations / && $$2 != 0 {bad = 1} \
+	  /^(setup|hold) / && $$3 < 0 {bad = 1} END {exit bad}' $(PNR_DIR)/summary.txt \
+	  || (echo "pnr: $(PNR_BLOCK) does not meet the layout criteria"; exit 1)
 
 # MAPPED WRAPPER CHECK
 # The RAM wrappers as synthesis maps them, on simulation models of the macros, against a
