@@ -78,10 +78,16 @@ Weaknesses found by reasoning or by unit harnesses
   buffer, because ``tready`` is a register and must leave room for a three-word last
   beat. A slot cut still held in ``sdl_rtx`` lets a later ``SLOT_MASK`` write cut the
   frame in progress.
-- ``sdl_mgmt``: FRAMES_OK counts one for each beat with an accepted frame, so in the large
-  build a broadcast END and another END in the same two-word beat count once (4,403
-  against 4,408 frames in ``counters`` seed 21). FRAMES_RESENT counts a resend when its
-  start word is loaded, so resends dropped by a mask change are included.
+- ``sdl_mgmt``: FRAMES_RESENT also counts a frame whose first END was dropped at a transmit
+  mask change and which is then sent from the retry buffer. This happens at link-up in the
+  large build, while the lanes join the mask one at a time (93 against 85 resent frames on
+  the wire in ``counters`` seed 21). An exact count would need ``sdl_rtx`` to remember
+  which new frames lost their END.
+- ``sdl_mlane``: STRIPE_ERR counts cycles, so an overflow and a column error in one cycle,
+  or stalls of several lanes in one cycle, count once (found by reasoning, untested).
+- ``sdl_rrx_ident`` keeps one ACK, one NACK and one FULL word per beat. The far end's
+  16-word spacing keeps them to one per beat, but a far end that breaks the spacing would
+  lose one from NACK_RX or FULL_RX.
 - Up to 16 FCT frames (two per VC) can stand in front of a slot start, against 8 in the
   plan's budget, because a VC with more than 496 words of room announces twice. The slot
   start figure is still within its target.
