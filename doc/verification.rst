@@ -48,10 +48,38 @@ Cable model
 
 The cable carries ``tx_data`` and ``tx_en`` of one codec to the other codec's
 ``rx_data`` after a set number of transmit clock cycles. The 100 m cable is 156 cycles
-each way. The recovered ``rx_clk`` is the sender's core clock delayed by a set phase,
-because a PHY's clock recovery follows the far transmitter. A ppm offset is therefore set
-on the two core clocks, and each elastic buffer sees the difference between them. The
-model also has:
+each way. By default the recovered ``rx_clk`` is the sender's core clock delayed by a set
+phase, because a PHY's clock recovery follows the far transmitter. A ppm offset set on the
+two core clocks is then the offset that each elastic buffer sees, and every lane of one
+direction runs at the same rate.
+
+A cable can instead run its lane on a clock of its own (``cable_own_clock`` and
+``cable_lane_ppm`` in ``sdl_tb_top``, read at the first transmit edge), as a retiming
+repeater in the cable would:
+
+- The lane clock has a period of 3,200 ps x (1 - ppm x 1e-6), the same rule as the core
+  clocks, so a positive offset is a faster clock. It starts one phase after the first
+  transmit edge and drives ``rx_clk``, which keeps the phase, ``stop_clock`` and loss of
+  signal behaviour of the default clock.
+- Beats enter the cable's buffer on the sender's clock and leave on the lane clock. The
+  buffer holds its fill near the set delay (at least 4 beats). When a CC word passes and
+  the fill is off by more than one word (2 beats), the whole word, both beats, is deleted
+  or sent twice. Beats without ``tx_en`` carry no signal and are deleted or repeated one
+  at a time.
+- A deleted or repeated CC word changes the running disparity, so from the first change on
+  every symbol of the lane is encoded again at the cable's own running disparity, as for a
+  rewritten control word.
+- The cable counts the CC words deleted and repeated (``cable_cc_deleted``,
+  ``cable_cc_repeated``) and the beats without signal, and measures the mean period of
+  its recovered clock (``cable_lane_period``).
+- Every beat that leaves the buffer is decoded again at its own running disparity. A
+  symbol that is not valid code there, or a buffer that runs dry, is a testbench error,
+  because either would be a fault of the retiming and not of the design.
+
+The elastic buffer is used only with a lane clock of its own. Aimed flips (`Aiming a
+flip`_) count on a fixed cable delay, so they need the default clock.
+
+The model also has:
 
 - A receive bit offset of 0 to 19 bits, so that the codec must find symbol alignment
   itself.
@@ -209,8 +237,8 @@ Multi-lane tests
 ~~~~~~~~~~~~~~~~
 
 These tests are in ``dv/tests/lane_tests.svh`` and run in the large build (4 lanes, 8 VCs)
-from ``dv/tests/cases/large.list``. ``traffic_mixed``, ``align_empty`` and ``dll_fresh``
-also run in the small build. Every VC and both broadcast ports stay under the reference
+from ``dv/tests/cases/large.list``. ``traffic_mixed``, ``align_empty``, ``dll_fresh``,
+``lane_ppm`` and ``init_cut`` also run in the small build. Every VC and both broadcast ports stay under the reference
 model, so each test also checks that nothing is lost, duplicated or reordered, and the
 wire monitors keep checking both transmit streams.
 
@@ -294,18 +322,81 @@ carrying link words. Settings come from plusargs, listed with each test.
    * - ``throughput_100m``
      - the 100 m cable, first VC7 alone saturated from A to B, then every VC
      - as ``throughput``, for each of the two phases
+   * - ``lane_ppm`` (``+PPM_A``, ``+PPM_B``, ``+LANE_PPM``, ``+RUN_CYCLES``)
+     - core clocks at +60 and -60 ppm and every cable on a lane clock of its own (see
+       `Lane clock tests`_), with traffic on every VC, sinks ready 60 % to 95 % of the
+       time and broadcasts, long enough for every cable to drift 7 beats
+     - nothing lost, duplicated or reordered, no retry episode, no lane leaves Active and
+       no bucket overflow or loss of signal is counted, and the lane clock checks below
+       with at least two CC words moved on every cable
+   * - ``lane_ppm_loss`` (``+DIRECTION``, ``+LANE``)
+     - the lane clocks of ``lane_ppm``, then ``lane_loss`` with loss of signal
+     - as ``lane_loss``, and the lane clock checks below
+   * - ``init_cut`` (``+FAULT``, ``+DIRECTION``, ``+LANE``, ``+INIT``, ``+CUT_CYCLES``)
+     - one lane's cable is cut when the sending end first puts INIT1, INIT2 or INIT3
+       (``+INIT=1`` to ``3``) on it after power-up, by loss of signal or by a pull with the
+       clock stopped, held for 20,000 cycles with traffic, then restored
+     - the link comes up on the other lanes and carries traffic while the lane stays out
+       of both masks, and the lane joins both masks after the cable is back. With one
+       lane (small build) no frame is sent while the cable is cut and the link comes up
+       after. No retry episode in the whole test
 
 The latency figure keeps the cable model's own output register and recovered clock
 phase, under two cycles, because only the configured delay is subtracted. Latency and
 payload are measured by ``dv/tb/sdl_tb_port_probe.sv``, one instance per direction, which
 watches the ports only.
 
+Lane clock tests
+~~~~~~~~~~~~~~~~
+
+``lane_ppm`` and ``lane_ppm_loss`` put every cable on a lane clock of its own. In the
+large build the core clocks are at +60 ppm (A) and -60 ppm (B) and the lanes are at these
+offsets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cable
+     - Lane 0
+     - Lane 1
+     - Lane 2
+     - Lane 3
+   * - A to B, ppm
+     - -40
+     - -100
+     - -20
+     - -75
+   * - B to A, ppm
+     - +75
+     - +20
+     - +100
+     - +40
+
+Every cable is then at least 80 ppm from its sender's clock. The A to B cables are slower
+than their sender and delete CC words, and the B to A cables are faster and repeat them.
+The lanes of each direction are on both sides of the receiving core clock (from -40 to
++40 ppm against it), so the receiving elastic buffers of one end both delete and insert,
+each at its own rate. In the small build the lane is at -100 ppm from A to B and +100 ppm
+from B to A in seed 80, and the other way round with the core offsets swapped in seed 81,
+so the lane clock sees both offsets in each direction.
+
+After the traffic has drained, each cable is checked against its offsets alone:
+
+- The measured mean period of the recovered clock is within 0.005 ps of
+  3,200 ps x (1 - ppm x 1e-6).
+- The drift expected from the two offsets over the cable's running time, in beats, is
+  made up by the cable: twice the repeated CC words minus twice the deleted ones, plus the
+  beats without signal repeated minus those deleted, is within 4 beats of it. No CC word
+  moves against the drift.
+- In ``lane_ppm`` every cable has moved at least two CC words. The run length is 7 beats
+  of drift on the slowest cable (87,500 cycles at 80 ppm in the large build, 43,750 at
+  160 ppm in the small build), because the first change needs 3 beats of error and each
+  later one 2 more.
+
 Not yet covered
 ~~~~~~~~~~~~~~~
 
-- Multi-lane: a ppm offset between the lanes of one direction (every lane follows the
-  sender's core clock), skew above 8 words, and a lane that fails during the link-up
-  handshake.
+- Multi-lane: skew above 8 words.
 - The arbiter model checks error-free tests only (see `Scheduler model and tests`_).
 - The reset port checks sample at clock edges only, from the third edge after power-up,
   because a register with an asynchronous reset takes its reset value only at the first

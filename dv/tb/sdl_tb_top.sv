@@ -156,9 +156,10 @@ module sdl_tb_top #(
   );
 
   // CABLES
-  // Index 0 carries A to B, index 1 carries B to A. The receiver's recovered clock is the
-  // sender's clock delayed, so a ppm offset between the two core clocks is the offset
-  // that each elastic buffer sees.
+  // Index 0 carries A to B, index 1 carries B to A. By default the receiver's recovered
+  // clock is the sender's clock delayed, so a ppm offset between the two core clocks is the
+  // offset that each elastic buffer sees. A cable with a lane clock of its own retimes the
+  // lane to that clock instead.
   int unsigned cable_delay[ENDS][NL];
   real cable_phase[ENDS][NL];
   int unsigned cable_offset[ENDS][NL];
@@ -170,6 +171,11 @@ module sdl_tb_top #(
   int unsigned cable_flip_requests[ENDS][NL];
   int unsigned cable_flips[ENDS][NL];
   longint unsigned cable_cycles[ENDS][NL];
+  bit cable_own_clock[ENDS][NL];
+  real cable_lane_ppm[ENDS][NL];
+  int unsigned cable_cc_deleted[ENDS][NL];
+  int unsigned cable_cc_repeated[ENDS][NL];
+  real cable_lane_period[ENDS][NL];
 
   for (genvar l = 0; l < NL; l++) begin : g_lane
     sdl_tb_cable #(
@@ -192,8 +198,13 @@ module sdl_tb_top #(
         .stop_clock(cable_stop_clock[0][l]),
         .flip_one_in(cable_flip_one_in[0][l]),
         .flip_requests(cable_flip_requests[0][l]),
+        .own_clock(cable_own_clock[0][l]),
+        .lane_ppm(cable_lane_ppm[0][l]),
         .flips_done(cable_flips[0][l]),
-        .cycles_out(cable_cycles[0][l])
+        .cycles_out(cable_cycles[0][l]),
+        .cc_deleted(cable_cc_deleted[0][l]),
+        .cc_repeated(cable_cc_repeated[0][l]),
+        .lane_period(cable_lane_period[0][l])
     );
 
     sdl_tb_cable #(
@@ -216,8 +227,13 @@ module sdl_tb_top #(
         .stop_clock(cable_stop_clock[1][l]),
         .flip_one_in(cable_flip_one_in[1][l]),
         .flip_requests(cable_flip_requests[1][l]),
+        .own_clock(cable_own_clock[1][l]),
+        .lane_ppm(cable_lane_ppm[1][l]),
         .flips_done(cable_flips[1][l]),
-        .cycles_out(cable_cycles[1][l])
+        .cycles_out(cable_cycles[1][l]),
+        .cc_deleted(cable_cc_deleted[1][l]),
+        .cc_repeated(cable_cc_repeated[1][l]),
+        .lane_period(cable_lane_period[1][l])
     );
   end
 
@@ -720,6 +736,26 @@ module sdl_tb_top #(
                    ));
         end
       end
+    end
+  end
+
+  // LANE CLOCK PROBES
+  // Copied from each cable's elastic buffer on the falling edge of its sending clock.
+  realtime cable_start_time[ENDS][NL];
+  int unsigned cable_blank_deleted[ENDS][NL];
+  int unsigned cable_blank_repeated[ENDS][NL];
+
+  for (genvar l = 0; l < NL; l++) begin : g_lane_clock
+    always @(negedge clk_a) begin
+      cable_start_time[0][l] = g_lane[l].u_cable_ab.start_time;
+      cable_blank_deleted[0][l] = g_lane[l].u_cable_ab.blank_deleted;
+      cable_blank_repeated[0][l] = g_lane[l].u_cable_ab.blank_repeated;
+    end
+
+    always @(negedge clk_b) begin
+      cable_start_time[1][l] = g_lane[l].u_cable_ba.start_time;
+      cable_blank_deleted[1][l] = g_lane[l].u_cable_ba.blank_deleted;
+      cable_blank_repeated[1][l] = g_lane[l].u_cable_ba.blank_repeated;
     end
   end
 

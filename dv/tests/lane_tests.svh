@@ -868,6 +868,264 @@ task automatic test_throughput_100m();
   drain(200_000);
 endtask
 
+// LANE CLOCKS
+// Each cable can retime its lane to a clock of its own. In the large build every cable is
+// at least 80 ppm from its sender's clock, which keeps the run short, and the lanes of each
+// direction sit on both sides of the receiving core clock. The A to B cables run slower
+// than their sender and the B to A cables faster, so both delete and repeat CC words.
+localparam logic [7:0] CC_TYPE = 8'hBF;  // D31.5
+localparam real PPM_CORE_A = 60.0;
+localparam real PPM_CORE_B = -60.0;
+localparam real PERIOD_TOLERANCE_PS = 0.005;
+localparam real SLIP_TOLERANCE_BEATS = 4.0;
+localparam real SLIP_FOR_TWO_CHANGES = 7.0;  // beats of drift that move two CC words
+
+function automatic real large_lane_ppm(input int unsigned d, input int unsigned l);
+  real table_ab[4] = '{-40.0, -100.0, -20.0, -75.0};
+  real table_ba[4] = '{75.0, 20.0, 100.0, 40.0};
+  return d == 0 ? table_ab[l%4] : table_ba[l%4];
+endfunction
+
+function automatic int plusarg_signed(input string name, input int fallback);
+  int value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  return fallback;
+endfunction
+
+function automatic real nominal_period(input real offset_ppm);
+  return CLOCK_PERIOD_PS * (1.0 - offset_ppm * 1.0e-6);
+endfunction
+
+// Core offsets and one lane clock per cable. The small build's single lane runs at
+// +LANE_PPM from A to B and at the opposite offset from B to A.
+task automatic set_lane_clocks();
+  int small_ppm = plusarg_signed("LANE_PPM", -100);
+  if (cw_char(CW_CC) != CC_TYPE)
+    tb_error($sformatf("CC type character %02x, specified %02x", cw_char(CW_CC), CC_TYPE));
+  ppm[0] = real'(plusarg_signed("PPM_A", int'(PPM_CORE_A)));
+  ppm[1] = real'(plusarg_signed("PPM_B", int'(PPM_CORE_B)));
+  for (int d = 0; d < ENDS; d++) begin
+    for (int l = 0; l < NL; l++) begin
+      cable_own_clock[d][l] = 1;
+      if (NL == 1) cable_lane_ppm[d][l] = d == 0 ? real'(small_ppm) : -real'(small_ppm);
+      else cable_lane_ppm[d][l] = large_lane_ppm(d, l);
+      tb_note($sformatf(
+              "%s lane %0d clock at %0.1f ppm: %0.1f ppm from the sender, %0.1f ppm from the receiver",
+              direction_name(
+                  d
+              ),
+              l,
+              cable_lane_ppm[d][l],
+              cable_lane_ppm[d][l] - ppm[d],
+              cable_lane_ppm[d][l] - ppm[1-d]
+              ));
+    end
+  end
+endtask
+
+// Beats that the lane clock has taken beyond those the sender gave, from the offsets alone.
+function automatic real expected_slip(input int unsigned d, input int unsigned l,
+                                      input realtime elapsed);
+  return elapsed / nominal_period(cable_lane_ppm[d][l]) - elapsed / nominal_period(ppm[d]);
+endfunction
+
+function automatic real slowest_drift_ppm();
+  real slowest = 1.0e6;
+  for (int d = 0; d < ENDS; d++) begin
+    for (int l = 0; l < NL; l++) begin
+      real drift = cable_lane_ppm[d][l] - ppm[d];
+      if (drift < 0.0) drift = -drift;
+      if (drift < slowest) slowest = drift;
+    end
+  end
+  return slowest;
+endfunction
+
+// The measured lane period must match its offset. A faster lane clock must have been
+// made up by repeated CC words and a slower one by deleted CC words, as many as the drift
+// since the cable started, within the buffer's slack. Beats without signal count too.
+task automatic check_lane_clocks(input int unsigned min_changes);
+  for (int d = 0; d < ENDS; d++) begin
+    for (int l = 0; l < NL; l++) begin
+      realtime elapsed;
+      real slip;
+      real made_up;
+      real expected_period = nominal_period(cable_lane_ppm[d][l]);
+      int unsigned deleted = cable_cc_deleted[d][l];
+      int unsigned repeated = cable_cc_repeated[d][l];
+      int unsigned wrong_kind;
+      int unsigned changes;
+      int blank;
+      elapsed = $realtime - cable_start_time[d][l];
+      blank = int'(cable_blank_repeated[d][l]) - int'(cable_blank_deleted[d][l]);
+      slip = expected_slip(d, l, elapsed);
+      made_up = 2.0 * (real'(repeated) - real'(deleted)) + real'(blank);
+      changes = slip > 0.0 ? repeated : deleted;
+      wrong_kind = slip > 0.0 ? deleted : repeated;
+      tb_note($sformatf(
+              "%s lane %0d: period %0.4f ps, CC words deleted %0d, repeated %0d, blank beats %0d, drift %0.2f beats",
+              direction_name(
+                  d
+              ),
+              l,
+              cable_lane_period[d][l],
+              deleted,
+              repeated,
+              blank,
+              slip
+              ));
+      if (cable_lane_period[d][l] < expected_period - PERIOD_TOLERANCE_PS ||
+          cable_lane_period[d][l] > expected_period + PERIOD_TOLERANCE_PS) begin
+        tb_error($sformatf(
+                 "%s lane %0d: lane clock period %0.4f ps, expected %0.4f ps at %0.1f ppm",
+                 direction_name(
+                     d
+                 ),
+                 l,
+                 cable_lane_period[d][l],
+                 expected_period,
+                 cable_lane_ppm[d][l]
+                 ));
+      end
+      if (made_up < slip - SLIP_TOLERANCE_BEATS || made_up > slip + SLIP_TOLERANCE_BEATS) begin
+        tb_error($sformatf(
+                 "%s lane %0d: the cable made up %0.0f beats against a drift of %0.2f",
+                 direction_name(
+                     d
+                 ),
+                 l,
+                 made_up,
+                 slip
+                 ));
+      end
+      if (wrong_kind != 0) begin
+        tb_error($sformatf(
+                 "%s lane %0d: %0d CC words moved against the drift of %0.2f beats",
+                 direction_name(
+                     d
+                 ),
+                 l,
+                 wrong_kind,
+                 slip
+                 ));
+      end
+      if (changes < min_changes) begin
+        tb_error($sformatf(
+                 "%s lane %0d: %0d CC words %s, expected at least %0d",
+                 direction_name(
+                     d
+                 ),
+                 l,
+                 changes,
+                 slip > 0.0 ? "repeated" : "deleted",
+                 min_changes
+                 ));
+      end
+    end
+  end
+endtask
+
+// Traffic on every VC and broadcasts, with each sink ready 60 to 95 percent of the time.
+task automatic ppm_traffic();
+  lane_traffic();
+  for (int e = 0; e < ENDS; e++)
+    for (int v = 0; v < NV; v++) sink_ready[e][v] = 60 + 5 * ((v + e) % 8);
+endtask
+
+// Every lane on its own clock under traffic, long enough for every cable to move at least
+// two CC words. Nothing may be lost, no retry episode and no lane drop.
+task automatic test_lane_ppm();
+  int unsigned baseline[ENDS];
+  int unsigned none[ENDS] = '{0, 0};
+  int unsigned run_cycles;
+  set_lane_clocks();
+  run_cycles =
+      plusarg_or("RUN_CYCLES", int'(SLIP_FOR_TWO_CHANGES / (slowest_drift_ppm() * 1.0e-6)));
+  tb_note($sformatf("traffic for %0d cycles", run_cycles));
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  snapshot_episodes(baseline);
+  lanes_kept = ALL_LANES;
+  link_watch_on = 1;
+  ppm_traffic();
+  check_progress(run_cycles, "lanes on their own clocks");
+  link_watch_on = 0;
+  drain(200_000);
+  check_episodes(baseline, none, 0, "lane clocks");
+  check_no_lane_drop();
+  check_lane_clocks(2);
+endtask
+
+// A lane dies mid-frame by loss of signal with every lane on its own clock, and rejoins.
+task automatic test_lane_ppm_loss(input int unsigned direction, input int unsigned lane);
+  set_lane_clocks();
+  test_lane_loss(FAULT_LOS, direction, lane);
+  check_lane_clocks(0);
+endtask
+
+// A lane's cable is cut in one direction when the sending end first puts the chosen INIT
+// word on it, so the lane fails in the middle of its handshake. The link must come up on
+// the other lanes (with one lane, stay down), carry traffic, and take the lane in once the
+// cable is back, without a retry episode.
+task automatic test_init_cut(input lane_fault_e kind, input int unsigned direction,
+                             input int unsigned lane, input sdl_cw_e init_word,
+                             input int unsigned cut_cycles);
+  int unsigned none[ENDS] = '{0, 0};
+  int unsigned baseline[ENDS];
+  logic [NL-1:0] remaining = ALL_LANES & ~(NL'(1) << lane);
+  int unsigned waited = 0;
+  int unsigned frames_before[ENDS];
+  power_up(20);
+  snapshot_episodes(baseline);
+  forever begin
+    logic valid;
+    sdl_word_t w;
+    if (direction == 0) @(posedge clk_a);
+    else @(posedge clk_b);
+    valid = direction == 0 ? word_valid_a[lane] : word_valid_b[lane];
+    w = direction == 0 ? word_a[lane] : word_b[lane];
+    if (valid === 1'b1 && is_cw(w) && cw_of(w.data) == init_word) break;
+    if (++waited == 50_000) begin
+      tb_error($sformatf(
+               "no %s word on %s lane %0d", init_word.name(), direction_name(direction), lane));
+      return;
+    end
+  end
+  lane_fault(kind, direction, lane, 1);
+  tb_note($sformatf("cut at the first %s word", init_word.name()));
+
+  if (remaining == 0) begin
+    frames_before[0] = u_link_a.frames_ended;
+    frames_before[1] = u_link_b.frames_ended;
+    cycles(cut_cycles);
+    if (u_link_a.frames_ended != frames_before[0] || u_link_b.frames_ended != frames_before[1])
+      tb_error("the link carried frames with its only lane cut");
+    lane_fault(kind, direction, lane, 0);
+    wait_link_up(100_000, "reconnect");
+    wait_masks(ALL_LANES, 20_000, "reconnect");
+    lanes_kept = ALL_LANES;
+    link_watch_on = 1;
+    lane_traffic();
+    check_progress(5_000, "after the reconnect");
+  end else begin
+    wait_link_up(50_000, "reset");
+    wait_masks(remaining, 20_000, "cut during the handshake");
+    lanes_kept = remaining;
+    link_watch_on = 1;
+    lane_traffic();
+    check_progress(cut_cycles, "with a lane cut");
+    wait_masks(remaining, 0, "the end of the cut");
+    lane_fault(kind, direction, lane, 0);
+    wait_masks(ALL_LANES, 60_000, "reconnect");
+    lanes_kept = ALL_LANES;
+    check_progress(3_000, "after the rejoin");
+  end
+  link_watch_on = 0;
+  drain(200_000);
+  check_episodes(baseline, none, 0, "lane cut during the handshake");
+endtask
+
 task automatic run_lane_test(output bit found);
   found = 1;
   case (test_name)
@@ -893,6 +1151,13 @@ task automatic run_lane_test(output bit found);
     "latency": test_latency(plusarg_or("PACKETS", 100));
     "throughput": test_throughput();
     "throughput_100m": test_throughput_100m();
+    "lane_ppm": test_lane_ppm();
+    "init_cut": begin
+      sdl_cw_e init_words[3] = '{CW_INIT1, CW_INIT2, CW_INIT3};
+      test_init_cut(fault_plusarg(), plusarg_or("DIRECTION", 0), plusarg_or("LANE", 2) % NL,
+                    init_words[(plusarg_or("INIT", 1)+2)%3], plusarg_or("CUT_CYCLES", 20_000));
+    end
+    "lane_ppm_loss": test_lane_ppm_loss(plusarg_or("DIRECTION", 0), plusarg_or("LANE", 1) % NL);
     default: found = 0;
   endcase
 endtask
