@@ -391,7 +391,8 @@ After the traffic has drained, each cable is checked against its offsets alone:
 - In ``lane_ppm`` every cable has moved at least two CC words. The run length is 7 beats
   of drift on the slowest cable (87,500 cycles at 80 ppm in the large build, 43,750 at
   160 ppm in the small build), because the first change needs 3 beats of error and each
-  later one 2 more.
+  later one 2 more. This makes ``lane_ppm`` the longest lane test in the large build,
+  about 83 s of simulator CPU time, against about 25 s in the small build.
 
 Not yet covered
 ~~~~~~~~~~~~~~~
