@@ -238,9 +238,9 @@ Multi-lane tests
 
 These tests are in ``dv/tests/lane_tests.svh`` and run in the large build (4 lanes, 8 VCs)
 from ``dv/tests/cases/large.list``. ``traffic_mixed``, ``align_empty``, ``dll_fresh``,
-``lane_ppm`` and ``init_cut`` also run in the small build. Every VC and both broadcast ports stay under the reference
-model, so each test also checks that nothing is lost, duplicated or reordered, and the
-wire monitors keep checking both transmit streams.
+``lane_ppm`` and ``init_cut`` also run in the small build. Every VC and both broadcast
+ports stay under the reference model, so each test also checks that nothing is lost,
+duplicated or reordered, and the wire monitors keep checking both transmit streams.
 
 We count retry episodes per direction as the polarity flips on the sending end's stream,
 because a receiver's NACK with a new polarity is what flips it. Lane masks are read from
@@ -392,7 +392,7 @@ After the traffic has drained, each cable is checked against its offsets alone:
   of drift on the slowest cable (87,500 cycles at 80 ppm in the large build, 43,750 at
   160 ppm in the small build), because the first change needs 3 beats of error and each
   later one 2 more. This makes ``lane_ppm`` the longest lane test in the large build,
-  about 83 s of simulator CPU time, against about 25 s in the small build.
+  about 83 s of simulator CPU time, against about 10 s in the small build.
 
 Not yet covered
 ~~~~~~~~~~~~~~~
