@@ -28,8 +28,7 @@ are in the README and in :doc:`verification`.
 Not yet tested
 --------------
 
-- Per-lane ppm offsets, lane skew above 8 words, and a lane failing during the link-up
-  handshake.
+- Lane skew above 8 words.
 - The arbiter model handles no reset, retry or lane loss, so the per-frame arbiter check
   runs only in error-free tests. It accepts a decision from anywhere in its window, so an
   arbiter late by up to about 10 cycles passes, and lateness is caught only at slot
