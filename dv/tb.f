@@ -15,4 +15,5 @@ tb/sdl_tb_port_probe.sv
 tb/sdl_tb_flip_check.sv
 tb/sdl_tb_link_probe.sv
 tb/sdl_tb_arbiter_model.sv
+tb/sdl_tb_cover.sv
 tb/sdl_tb_top.sv
