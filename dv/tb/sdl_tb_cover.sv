@@ -149,6 +149,7 @@ module sdl_tb_cover #(
   int unsigned last_slot = 0;
   logic [1:0] last_open_kind = '0;
   logic [MAX_LANES-1:0] last_align_mask = '0;
+  logic [NL-1:0] last_far_lane_down = '0;
   sdl_tb_aim_e last_aim_kind = AIM_NONE;
   int unsigned last_aim_index = 0;
   bit last_aim_resend_only = 0;
@@ -352,7 +353,7 @@ module sdl_tb_cover #(
     if (fresh_reset && near_rst_n === 1'b1) begin
       if (far_frames_ended != last_far_frames) fresh_reset = 0;
       else if (frames_ended != last_frames) fresh_frame = 1;
-      else if (fresh_frame && far_lane_down == '1) begin
+      else if (fresh_frame && far_lane_down == '1 && last_far_lane_down != '1) begin
         hit(CP_OUTAGE_AFTER_FRESH_LINK);
         fresh_reset = 0;
       end
@@ -371,6 +372,7 @@ module sdl_tb_cover #(
     last_slot = slot;
     last_open_kind = open_kind;
     last_align_mask = align_mask;
+    last_far_lane_down = far_lane_down;
     last_aim_kind = aim_kind;
     last_aim_index = aim_index;
     last_aim_resend_only = aim_resend_only;
