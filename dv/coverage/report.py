@@ -162,8 +162,6 @@ def main():
     total = os.path.join(args.build, "coverage.dat")
     subprocess.run(["verilator_coverage", "--write", total] + list(merged.values()), check=True,
                    stdout=subprocess.DEVNULL)
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.build, "annotated"),
-                    "--annotate-min", "1", total], check=True, stdout=subprocess.DEVNULL)
 
     points, lines_of, _ = read_points(total)
     exclusions = read_exclusions(args.exclusions)
@@ -241,12 +239,19 @@ def main():
     for problem in problems:
         out.append(f"ERROR: {problem}")
 
+    # UNCOVERED POINTS
+    missing = sorted({(s, l, "line") for (s, l), c in line_state.items() if not c} |
+                     {(p[0], p[1], f"branch {p[4]}") for p, c in branch_state.items() if not c})
+    with open(os.path.join(args.build, "uncovered.txt"), "w", encoding="utf-8") as handle:
+        for source, line, kind in missing:
+            handle.write(f"{source}:{line} {kind}\n")
+
     text = "\n".join(out) + "\n"
     with open(os.path.join(args.build, "coverage.txt"), "w", encoding="utf-8") as handle:
         handle.write(text)
     print(text, end="")
-    print(f"report: {os.path.join(args.build, 'coverage.txt')}, "
-          f"annotated sources: {os.path.join(args.build, 'annotated')}")
+    print(f"report: {os.path.join(args.build, 'coverage.txt')}, uncovered lines and branches: "
+          f"{os.path.join(args.build, 'uncovered.txt')}")
     return 0 if met and not missed and not problems else 1
 
 

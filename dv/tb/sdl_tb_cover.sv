@@ -7,7 +7,6 @@ module sdl_tb_cover #(
     input logic clk,  // near end core clock
     input logic near_rst_n,
     input logic far_rst_n,
-    input int unsigned cable_delay,  // near to far, in cycles
 
     // near end transmit stream, from its lane and link monitors
     input logic [NL-1:0] word_valid,
@@ -36,8 +35,6 @@ module sdl_tb_cover #(
     input longint unsigned sent_words[sdl_pkg::MAX_VCS],
 
     // far end transmit stream
-    input logic far_polarity,
-    input bit far_polarity_seen,
     input int unsigned far_frames_ended,
     input logic [NL-1:0] far_lane_down,
     input longint unsigned far_credit_words[sdl_pkg::MAX_VCS],
@@ -63,7 +60,6 @@ module sdl_tb_cover #(
 
   localparam logic [1:0] OPEN_DATA = 2'd1;
   localparam logic [1:0] OPEN_IDLE = 2'd3;
-  localparam int unsigned NACK_WINDOW = 400;  // cycles past the cable delay for the resend to show
   localparam int unsigned STALL_CYCLES = 100;
   localparam int unsigned STUCK_CYCLES = 64;
   localparam int unsigned RECONNECT_CYCLES = 50_000;
@@ -156,11 +152,10 @@ module sdl_tb_cover #(
   logic near_rst_n_seen = 1'b0;
 
   // LOST NACK
-  // A NACK whose polarity the far stream has not taken within the cable delay plus the
-  // window did not reach the far transmitter.
-  bit nack_waiting = 0;
-  logic nack_waiting_polarity = 1'b0;
-  longint unsigned nack_deadline = 0;
+  // An aimed flip that damages a NACK, followed by the repeat of the same polarity.
+  bit nack_lost = 0;
+  logic lost_polarity = 1'b0;
+  int unsigned lost_count = 0;
 
   // SECOND ERROR
   bit flip_seen = 0;
@@ -199,7 +194,7 @@ module sdl_tb_cover #(
 
     // core reset of either end
     if (near_rst_n !== 1'b1 || far_rst_n !== 1'b1) begin
-      nack_waiting = 0;
+      nack_lost = 0;
       flip_seen = 0;
       outage = 0;
       after_outage = 0;
@@ -217,18 +212,12 @@ module sdl_tb_cover #(
     end
 
     // lost NACK
-    if (nack_words != last_nack_words && (!far_polarity_seen || far_polarity != nack_polarity)) begin
-      if (!nack_waiting) begin
-        nack_waiting = 1;
-        nack_waiting_polarity = nack_polarity;
-        nack_deadline = cycle + cable_delay + NACK_WINDOW;
-      end
-    end
-    if (nack_waiting && far_polarity_seen && far_polarity == nack_waiting_polarity)
-      nack_waiting = 0;
-    if (nack_waiting && (lane_down != '0 || far_lane_down != '0)) nack_waiting = 0;
-    if (nack_waiting && cycle == nack_deadline) begin
-      nack_waiting = 0;
+    if (aim_hit != '0 && last_aim_kind == AIM_NACK) begin
+      nack_lost = 1;
+      lost_polarity = nack_polarity;
+      lost_count = nack_words;
+    end else if (nack_lost && nack_words != lost_count && nack_polarity == lost_polarity) begin
+      nack_lost = 0;
       hit(CP_LOST_NACK);
     end
 
@@ -270,7 +259,7 @@ module sdl_tb_cover #(
       if (lanes_in(align_mask) < lanes_in(last_align_mask)) begin
         align_dropped = 1;
         align_drop_cycle = cycle;
-      end else if (lanes_in(align_mask) > lanes_in(last_align_mask) && lane_down == '0) begin
+      end else if (lanes_in(align_mask) > lanes_in(last_align_mask)) begin
         hit(CP_LANE_REJOIN);
       end
     end
@@ -309,7 +298,9 @@ module sdl_tb_cover #(
           bc_open = 0;
           bc_end_last = 0;
         end else if (is_cw(word[l])) begin
-          case (cw_of(word[l].data))
+          case (cw_of(
+              word[l].data
+          ))
             CW_CC, CW_ALIGN: ;
             CW_SBF: begin
               if (bc_end_last) hit(CP_BC_BACK_TO_BACK);
@@ -335,7 +326,7 @@ module sdl_tb_cover #(
     end
     if (far_rst_n === 1'b1 && far_bc_valid === 1'b1 && far_bc_ready !== 1'b1) far_bc_stalled++;
     else begin
-      far_bc_stalled = 0;
+      far_bc_stalled  = 0;
       far_stall_reset = 0;
     end
     if (near_rst_n === 1'b1 && near_bc_valid === 1'b1 && near_bc_ready !== 1'b1) near_bc_refused++;
