@@ -1050,6 +1050,354 @@ Limits of the check
 - The model knows nothing of resets, retries or lane loss. It is switched on only in the
   tests of this section, which have none.
 
+Coverage
+--------
+
+``make coverage`` builds every testbench of ``make test`` a second time with Verilator's
+``--coverage-line`` and ``--coverage-user`` into ``build/coverage``, runs the same lists
+and known-failure lists on those binaries, merges the data with ``verilator_coverage`` and
+writes a report of ``rtl/`` alone, per unit and file and in total, to
+``build/coverage/coverage.txt``. Annotated sources are written to
+``build/coverage/annotated``. The rules live in ``dv/coverage/coverage.mk``, which the
+Makefile includes. ``dv/coverage/run_sim.sh`` gives each test its own data file, because
+tests run side by side, and ``dv/coverage/report.py`` does the counting.
+
+The target fails when a list run fails, when a test of a list left no data file (a test
+listed as a known failure is noted instead), when an exclusion matches no point, when line
+or branch coverage of ``rtl/`` is below 90 %, or when a cover point of the test plan was
+never hit.
+
+Counting
+~~~~~~~~
+
+Verilator's line coverage gives two kinds of point. A line point counts the entries into a
+block of statements, and each ``case`` item has one of its own. A branch point counts one
+arm of an ``if`` (the ``else`` arm too, even when it is not written) or one side of a
+``?:`` operator. We count:
+
+- lines: every source line that a line or branch point spans, covered when any point that
+  spans it was reached;
+- branches: every branch point, covered when it was reached.
+
+Points are keyed by file, line and column, so every instance of a module adds to one count,
+and the two builds and all testbenches are merged. Code that no build elaborates (a
+``generate`` arm that neither build takes) has no points and is not counted. Concurrent
+assertions give no line points.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.tsv`` holds one row per excluded range: file, lines, kind (line,
+branch or both) and the reason.
+
+We exclude only code that cannot run in the codec or that the tool cannot count:
+
+- the assertion block of ``sdl_dec8b10b``, whose guarding ``if`` reads 0 although its
+  immediate assertions fire when violated;
+- the constant functions of ``sdl_ram_1r1w`` that choose the memory macro at elaboration;
+- ``if`` arms that end in ``return`` inside a function (``end_verdict`` and ``seq_check``
+  in ``sdl_rrx_seq``, ``gap_after`` in ``sdl_rtx_out``). Verilator 5.052 never counts
+  such an arm, which we reproduced on a module of 20 lines;
+- the ``sdl_rrx_ident`` arm for an ALIGN word without the abort flag, because
+  ``sdl_mlane_rx`` passes an ALIGN of a consumed column to ``sdl_rrx`` only with the flag
+  set.
+
+The report fails on a row that matches no point, so a row left behind by an RTL change
+is found. Rows name line numbers and have to be checked when the file changes.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/tb/sdl_tb_cover.sv`` holds one covergroup per direction of the top-level testbench.
+It watches only the ports, the cable and the wire monitors' decoded streams, and samples
+on the falling edge of the sending end's clock. Both directions add to the same bins.
+Each requirement corner case and each design-review case that a simulation can show has a
+bin. DR-11 is a timing case, checked by ``make synth``, and has none. A flip counts as
+aimed when the link monitor's aim hits the word, so random flips are not attributed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Case
+     - Taken when
+   * - ``lost_nack``
+     - a lost NACK
+     - an aimed flip damages a NACK word, and the same end then sends a NACK of the same
+       polarity
+   * - ``second_error_in_resend``
+     - a second error during a resend
+     - the sending end's stream changes polarity twice with resent data frames and no new
+       data frame between
+   * - ``full_after_reconnect``
+     - a full retry buffer after ACKs are lost across a reconnect (DR-9)
+     - every lane of the sending end left the link without a core reset, and after its
+       first frame back the end sends FULL and a resent data frame within 50,000 cycles
+   * - ``lane_loss_in_frame``
+     - a lane dying mid-frame
+     - a lane that carried link words stops while a frame is open (the link monitor's lane
+       loss count)
+   * - ``slot_boundary_in_frame``
+     - a slot boundary inside a frame
+     - the arbiter model's slot changes while a data frame is open on the wire
+   * - ``slot_cuts_frame``
+     - the same, with the frame's VC excluded (DR-5)
+     - as above, and the new slot does not allow the VC of the open frame
+   * - ``dr1_align_error``
+     - DR-1
+     - an aimed flip hits an ALIGN word
+   * - ``dr2_bc_backpressure``
+     - DR-2
+     - the sending end's broadcast port has refused for 100 cycles while the far sink has
+       stalled for as long
+   * - ``dr3_align_before_nack``
+     - DR-3
+     - an end's ALIGN mask loses a lane and its next NACK follows within 200 cycles
+   * - ``dr4_bc_during_resend``
+     - DR-4
+     - a broadcast is accepted while a resent data frame is open on the wire
+   * - ``dr6_cc_error``
+     - DR-6
+     - an aimed flip hits a CC word
+   * - ``dr7_late_error_max_frame``
+     - DR-7
+     - an aimed flip hits payload word 48 or later, or the END, of a 64-word data frame
+   * - ``dr8_bc_back_to_back``
+     - DR-8
+     - an SBF follows the END of a broadcast frame with no word between
+   * - ``dr8_error_in_bc_resend``
+     - DR-8
+     - an aimed flip hits a word of a resent broadcast frame
+   * - ``dr10_credit_exhausted``
+     - DR-10
+     - a new data frame uses the last of the far end's credit for its VC
+   * - ``r2_1_outage_after_fresh_link``
+     - R2-1
+     - after a core reset an end sends a frame, and every lane of the far end goes down
+       before the far end sends one
+   * - ``r2_2_stuck_rx_data``
+     - R2-2
+     - ``rx_data`` of a lane stays at one value for 64 receive cycles with ``rx_los`` low
+   * - ``r2_3_bc_stall_peer_reset``
+     - R2-3
+     - the core reset of an end asserts while the far broadcast sink has stalled for 100
+       cycles
+   * - ``r2_4_abort_in_data_frame``
+     - R2-4
+     - an abort ALIGN column closes an open data frame
+   * - ``r2_4_lane_rejoin``
+     - R2-4
+     - an ALIGN mask that named at least one lane gains a lane
+   * - ``r2_5_bc_during_idle_frame``
+     - R2-5
+     - a broadcast is accepted while an idle frame is open on the wire
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+We ran every list of ``make test`` once on the coverage binaries, with the commands of
+``make coverage`` started suite by suite, and merged the data with
+``dv/coverage/report.py``. The large list ran in parts, shortest tests first, to keep to
+two simulations at a time. All 247 runs passed (57 small, 98 large, 90 unit tests and the
+two lane testbenches), and every one left its data file. Lines and branches of ``rtl/``
+per unit, after the exclusions above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Line %
+     - Branches
+     - Branch %
+   * - ``sdl_lane``
+     - 390 of 390
+     - 100.0
+     - 133 of 134
+     - 99.3
+   * - ``sdl_mlane``
+     - 357 of 360
+     - 99.2
+     - 87 of 90
+     - 96.7
+   * - ``sdl_rtx``
+     - 576 of 576
+     - 100.0
+     - 170 of 170
+     - 100.0
+   * - ``sdl_rrx``
+     - 388 of 395
+     - 98.2
+     - 88 of 88
+     - 100.0
+   * - ``sdl_mac``
+     - 220 of 220
+     - 100.0
+     - 72 of 72
+     - 100.0
+   * - ``sdl_vcb``
+     - 391 of 401
+     - 97.5
+     - 136 of 140
+     - 97.1
+   * - ``sdl_mgmt``
+     - 259 of 261
+     - 99.2
+     - 36 of 36
+     - 100.0
+   * - common
+     - 34 of 34
+     - 100.0
+     - 16 of 16
+     - 100.0
+   * - total
+     - 2615 of 2637
+     - 99.2
+     - 738 of 746
+     - 98.9
+
+Hits per cover point, both directions summed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Small build
+     - Large build
+   * - ``dr10_credit_exhausted``
+     - 1673
+     - 1956
+   * - ``dr1_align_error``
+     - 4
+     - 31
+   * - ``dr2_bc_backpressure``
+     - 4
+     - 11
+   * - ``dr3_align_before_nack``
+     - 0
+     - 34
+   * - ``dr4_bc_during_resend``
+     - 342
+     - 499
+   * - ``dr6_cc_error``
+     - 4
+     - 28
+   * - ``dr7_late_error_max_frame``
+     - 41
+     - 63
+   * - ``dr8_bc_back_to_back``
+     - 6086
+     - 2213
+   * - ``dr8_error_in_bc_resend``
+     - 8
+     - 8
+   * - ``full_after_reconnect``
+     - 41
+     - 94
+   * - ``lane_loss_in_frame``
+     - 48
+     - 76
+   * - ``lost_nack``
+     - 0
+     - 0
+   * - ``r2_1_outage_after_fresh_link``
+     - 15
+     - 25
+   * - ``r2_2_stuck_rx_data``
+     - 0
+     - 4
+   * - ``r2_3_bc_stall_peer_reset``
+     - 1
+     - 1
+   * - ``r2_4_abort_in_data_frame``
+     - 236
+     - 632
+   * - ``r2_4_lane_rejoin``
+     - 0
+     - 0
+   * - ``r2_5_bc_during_idle_frame``
+     - 1130
+     - 1083
+   * - ``second_error_in_resend``
+     - 5
+     - 14
+   * - ``slot_boundary_in_frame``
+     - 1315
+     - 2218
+   * - ``slot_cuts_frame``
+     - 1090
+     - 803
+
+The binaries of this run were built before three bins got their present definitions, so
+their figures do not stand for them:
+
+- ``lost_nack`` was then taken as a NACK whose polarity the far stream had not taken a
+  cable delay plus 400 cycles later. The NACK that ``sdl_rrx`` repeats at the next END
+  restores the episode well inside that time, which is why we take it that the bin never
+  fired. It now follows an aimed flip on a NACK and has not been measured.
+- ``r2_4_lane_rejoin`` also required the monitor to have seen link words on every lane,
+  which a rejoining lane has not yet sent at its ALIGN column, so it never fired either.
+  It has not been measured in its present form.
+- ``r2_1_outage_after_fresh_link`` also counted a far end whose lanes were still in the
+  handshake when the reset end sent its first frame, so its hits include ordinary
+  link-ups. The present form counts only lanes that go down after being up.
+
+These lines and branches are reachable and were not reached. Each needs a new test:
+
+- ``sdl_lane_fsm``: the initialization timer held at its maximum, which needs
+  INIT_TIMEOUT at its largest value and a handshake that never completes.
+- ``sdl_mlane_rx``: overflow of a lane's deskew FIFO and the group timer held at its limit,
+  which need skew beyond 8 words.
+- ``sdl_mlane_tx``: a CC column that falls due while an ALIGN column holds it back.
+- ``sdl_rrx_ident``: a control word with a good comma and an unknown type character, or
+  with K flags on its later characters.
+- ``sdl_rrx_seq``: the END of a frame of the other polarity outside an episode (a far end
+  that changes polarity without a NACK).
+- ``sdl_vcb_fct`` and ``sdl_vcb_rx``: more words arriving on a VC than it announced, with
+  the receive buffer overflowing, the packet dropped and its EEP held back for room. These
+  need a far end that breaks the credit rule.
+- ``sdl_mgmt_counter``: a counter held at its maximum.
+
+Cost of coverage
+~~~~~~~~~~~~~~~~
+
+Measured on this machine while it ran other jobs (load average about 22 on 8 cores), so
+the CPU times are the figures to compare:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Plain
+     - Coverage
+   * - build of the small top-level testbench, CPU
+     - 689 s
+     - 1,520 s
+   * - build of the large top-level testbench, CPU
+     - not measured
+     - 1,765 s
+   * - builds of the unit testbenches, CPU
+     - not measured
+     - 1,305 s
+   * - the 57 tests of ``small.list``, CPU
+     - 316 s
+     - 489 s
+   * - the 98 tests of ``large.list``, CPU
+     - 1,559 s
+     - 2,455 s
+   * - the 90 unit tests of ``dll.list`` and ``mac.list``, both builds, CPU
+     - 15 s
+     - 21 s
+
+The plain run times come from an earlier run of the same sources without the cover
+points, at a lighter load, so the ratio of about 1.57 for the runs is an upper bound. The
+builds are the larger cost, about 2.2 times the CPU of a plain build for the small
+testbench.
+
+We propose that CI run ``make coverage`` in place of ``make tbs`` and ``make test``. It runs
+every list once, on the coverage binaries, and fails when any list fails, so the suites do
+not run twice.
+
 Mutants
 -------
 
