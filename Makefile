@@ -151,5 +151,8 @@ model:
 # FORMAL PROOFS
 include dv/formal/formal.mk
 
+# CODE COVERAGE (outside CI)
+include dv/coverage/coverage.mk
+
 clean:
 	rm -rf $(BUILD)

@@ -1189,6 +1189,101 @@ module sdl_tb_top #(
     if (!found) tb_error($sformatf("unknown test %s", test_name));
   endtask
 
+  // COVER POINTS
+  sdl_tb_cover #(
+      .NL  (NL),
+      .NV  (NV),
+      .NAME("cover a_to_b")
+  ) u_cover_a_to_b (
+      .clk(clk_a),
+      .near_rst_n(rst_n_a),
+      .far_rst_n(rst_n_b),
+      .word_valid(word_valid_a),
+      .word(word_a),
+      .word_err(word_err_a),
+      .open_kind(u_link_a.open_kind),
+      .open_param(u_link_a.open_param),
+      .open_resent(u_link_a.open_resent),
+      .data_new(u_link_a.data_new),
+      .data_resent(u_link_a.data_resent),
+      .nack_words(u_link_a.nack_words),
+      .nack_polarity(u_link_a.nack_polarity),
+      .full_words(u_link_a.full_words),
+      .polarity_flips(u_link_a.polarity_flips),
+      .frames_ended(u_link_a.frames_ended),
+      .lane_losses(u_link_a.lane_losses),
+      .aborts(u_link_a.aborts),
+      .align_mask(u_link_a.align_mask),
+      .lane_down(u_link_a.lane_down),
+      .aim_kind(u_link_a.aim_kind),
+      .aim_index(u_link_a.aim_index),
+      .aim_resend_only(u_link_a.aim_resend_only),
+      .aim_hit(u_link_a.aim_hit),
+      .aimed_frames(u_link_a.aimed_frames),
+      .aimed_words(u_link_a.aimed_words),
+      .sent_words(u_link_a.sent_words),
+      .far_frames_ended(u_link_b.frames_ended),
+      .far_lane_down(u_link_b.lane_down),
+      .far_credit_words(u_link_b.credit_words),
+      .near_bc_valid(s_bc_req_a.valid),
+      .near_bc_ready(s_bc_rsp_a.ready),
+      .far_bc_valid(m_bc_req_b.valid),
+      .far_bc_ready(m_bc_rsp_b.ready),
+      .far_rx_clk(rx_clk_b),
+      .far_rx_data(rx_data_b),
+      .far_rx_los(rx_los_b),
+      .far_rx_en(rx_en_b),
+      .slot(u_arbiter_a.slot),
+      .slot_table(u_arbiter_a.slot_table)
+  );
+
+  sdl_tb_cover #(
+      .NL  (NL),
+      .NV  (NV),
+      .NAME("cover b_to_a")
+  ) u_cover_b_to_a (
+      .clk(clk_b),
+      .near_rst_n(rst_n_b),
+      .far_rst_n(rst_n_a),
+      .word_valid(word_valid_b),
+      .word(word_b),
+      .word_err(word_err_b),
+      .open_kind(u_link_b.open_kind),
+      .open_param(u_link_b.open_param),
+      .open_resent(u_link_b.open_resent),
+      .data_new(u_link_b.data_new),
+      .data_resent(u_link_b.data_resent),
+      .nack_words(u_link_b.nack_words),
+      .nack_polarity(u_link_b.nack_polarity),
+      .full_words(u_link_b.full_words),
+      .polarity_flips(u_link_b.polarity_flips),
+      .frames_ended(u_link_b.frames_ended),
+      .lane_losses(u_link_b.lane_losses),
+      .aborts(u_link_b.aborts),
+      .align_mask(u_link_b.align_mask),
+      .lane_down(u_link_b.lane_down),
+      .aim_kind(u_link_b.aim_kind),
+      .aim_index(u_link_b.aim_index),
+      .aim_resend_only(u_link_b.aim_resend_only),
+      .aim_hit(u_link_b.aim_hit),
+      .aimed_frames(u_link_b.aimed_frames),
+      .aimed_words(u_link_b.aimed_words),
+      .sent_words(u_link_b.sent_words),
+      .far_frames_ended(u_link_a.frames_ended),
+      .far_lane_down(u_link_a.lane_down),
+      .far_credit_words(u_link_a.credit_words),
+      .near_bc_valid(s_bc_req_b.valid),
+      .near_bc_ready(s_bc_rsp_b.ready),
+      .far_bc_valid(m_bc_req_a.valid),
+      .far_bc_ready(m_bc_rsp_a.ready),
+      .far_rx_clk(rx_clk_a),
+      .far_rx_data(rx_data_a),
+      .far_rx_los(rx_los_a),
+      .far_rx_en(rx_en_a),
+      .slot(u_arbiter_b.slot),
+      .slot_table(u_arbiter_b.slot_table)
+  );
+
   // REPORT
   task automatic finish_test();
     u_score_ab.finish();
