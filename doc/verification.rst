@@ -1142,7 +1142,6 @@ Limits of the check
 - The model knows nothing of resets, retries or lane loss. It is switched on only in the
   tests of this section, which have none.
 
-<<<<<<< HEAD
 Formal proofs
 -------------
 
@@ -1159,77 +1158,10 @@ Yosys does not accept the implication assertions at the end of the RTL modules, 
 proofs read a copy of ``rtl/`` in which those blocks are switched off (the make target
 makes the copy in the build folder). ``SYNTHESIS`` is not defined, so the RAM wrappers
 use their behavioral models.
-=======
-Coverage
---------
-
-``make coverage`` builds every testbench of ``make test`` a second time with Verilator's
-``--coverage-line`` and ``--coverage-user`` into ``build/coverage``, runs the same lists
-and known-failure lists on those binaries, merges the data with ``verilator_coverage`` and
-writes a report of ``rtl/`` alone, per unit and file and in total, to
-``build/coverage/coverage.txt``. Annotated sources are written to
-``build/coverage/annotated``. The rules live in ``dv/coverage/coverage.mk``, which the
-Makefile includes. ``dv/coverage/run_sim.sh`` gives each test its own data file, because
-tests run side by side, and ``dv/coverage/report.py`` does the counting.
-
-The target fails when a list run fails, when a test of a list left no data file (a test
-listed as a known failure is noted instead), when an exclusion matches no point, when line
-or branch coverage of ``rtl/`` is below 90 %, or when a cover point of the test plan was
-never hit.
-
-Counting
-~~~~~~~~
-
-Verilator's line coverage gives two kinds of point. A line point counts the entries into a
-block of statements, and each ``case`` item has one of its own. A branch point counts one
-arm of an ``if`` (the ``else`` arm too, even when it is not written) or one side of a
-``?:`` operator. We count:
-
-- lines: every source line that a line or branch point spans, covered when any point that
-  spans it was reached;
-- branches: every branch point, covered when it was reached.
-
-Points are keyed by file, line and column, so every instance of a module adds to one count,
-and the two builds and all testbenches are merged. Code that no build elaborates (a
-``generate`` arm that neither build takes) has no points and is not counted. Concurrent
-assertions give no line points.
-
-Exclusions
-~~~~~~~~~~
-
-``dv/coverage/exclusions.tsv`` holds one row per excluded range: file, lines, kind (line,
-branch or both) and the reason.
-
-We exclude only code that cannot run in the codec or that the tool cannot count:
-
-- the assertion block of ``sdl_dec8b10b``, whose guarding ``if`` reads 0 although its
-  immediate assertions fire when violated;
-- the constant functions of ``sdl_ram_1r1w`` that choose the memory macro at elaboration;
-- ``if`` arms that end in ``return`` inside a function (``end_verdict`` and ``seq_check``
-  in ``sdl_rrx_seq``, ``gap_after`` in ``sdl_rtx_out``). Verilator 5.052 never counts
-  such an arm, which we reproduced on a module of 20 lines;
-- the ``sdl_rrx_ident`` arm for an ALIGN word without the abort flag, because
-  ``sdl_mlane_rx`` passes an ALIGN of a consumed column to ``sdl_rrx`` only with the flag
-  set.
-
-The report fails on a row that matches no point, so a row left behind by an RTL change
-is found. Rows name line numbers and have to be checked when the file changes.
-
-Cover points
-~~~~~~~~~~~~
-
-``dv/tb/sdl_tb_cover.sv`` holds one covergroup per direction of the top-level testbench.
-It watches only the ports, the cable and the wire monitors' decoded streams, and samples
-on the falling edge of the sending end's clock. Both directions add to the same bins.
-Each requirement corner case and each design-review case that a simulation can show has a
-bin. DR-11 is a timing case, checked by ``make synth``, and has none. A flip counts as
-aimed when the link monitor's aim hits the word, so random flips are not attributed.
->>>>>>> cov
 
 .. list-table::
    :header-rows: 1
 
-<<<<<<< HEAD
    * - Proof
      - Unit and size
      - Properties
@@ -1332,7 +1264,168 @@ buffers are written on clocks 100 ppm slower and 100 ppm faster than ``clk``, so
 deletion and insertion are both needed. A run lasts 200,000 cycles with a reset about
 every 20,000. It fails unless each FIFO harness checked at least 1,000 tracked words, the
 MAC made 1,000 takes, and ``retry`` resent 1,000 frames and 100 tracked words.
-=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof property
+     - Concurrent twin
+   * - ``deskew``: ``p_first_in_order``, ``p_second_in_order``, ``p_second_behind``,
+       ``p_tracked_held``, ``p_level``, ``p_overflow``, ``p_head_latency``
+     - ``a_`` assertions of the same names in ``sdl_fv_deskew``
+   * - ``eb``: ``p_first_in_order``, ``p_second_in_order``, ``p_data_accepted``,
+       ``p_no_extra_word``, ``p_read_wait``, the invariants
+     - ``a_`` assertions of the same names in ``sdl_fv_eb`` (``a_tracked_stored`` for
+       both stored entries)
+   * - ``eb``: ``p_no_cc_out``
+     - ``a_no_cc_out`` in ``sdl_lane_eb``
+   * - ``mac``: ``p_take_within_model``, ``p_credit_within_model``
+     - ``a_take_within_model``, ``a_credit_within_model`` in ``sdl_fv_mac``
+   * - ``mac``: ``p_grant_within_credit``, ``p_grant_vc``
+     - ``a_grant_within_credit``, ``a_grant_vc`` in ``sdl_mac``
+   * - ``retry``: ``p_resent_word``, ``p_resent_length``, ``p_resend_order``,
+       ``p_resend_after_rewind``
+     - ``a_`` assertions of the same names in ``sdl_fv_retry``
+
+Seeds 1, 2 and 3 pass, each in a few seconds. With the read address of the elastic
+buffer storage moved by one entry, the simulation stops on ``a_first_in_order``.
+
+Faults that the proofs catch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+To check the harnesses we put one-line faults into copies of ``rtl/`` by hand and ran the
+proof on each copy. These are deliberate test bugs, outside every make target and apart
+from the mutant table. Every one stopped its proof. A failure means a counterexample, and
+undecided means the induction step failed and the base case of the proof's depth passed,
+which ``make formal`` also counts as a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Fault in the copy
+     - Outcome
+   * - ``deskew``
+     - full one word early (``stored == DEPTH - 1``)
+     - fails ``p_overflow``
+   * - ``deskew``
+     - write address wrong on the second pass (top pointer bit folded in)
+     - fails ``p_second_in_order``
+   * - ``deskew``
+     - head dropped on a push without a pop
+     - fails ``p_level``
+   * - ``eb``, ``eb_two_clocks``
+     - storage read one entry ahead
+     - fails ``p_first_in_order``, ``p_second_in_order``
+   * - ``eb_two_clocks``
+     - every word, not only CC, dropped above the high mark
+     - undecided on ``p_data_accepted``
+   * - ``eb_two_clocks``
+     - write pointer copy one ahead before its synchronizer
+     - fails ``p_read_fill``
+   * - ``mac``
+     - credit left out of the grant length
+     - fails ``p_grant_within_credit``
+   * - ``mac``
+     - FCT credited twice over
+     - fails ``p_credit_within_model``
+   * - ``mac``
+     - a take no longer marks the pipeline stale
+     - undecided on ``p_grant_within_credit``
+   * - ``retry``
+     - rewind restarts one frame past the oldest unacknowledged one
+     - fails ``p_resend_order``
+   * - ``retry``
+     - release reads the first entry of the wrong frame, so the tail runs ahead
+     - fails ``p_resent_word``
+   * - ``retry``
+     - word fetch does not advance within a frame
+     - fails ``p_resent_word``
+
+Limits of the proofs
+~~~~~~~~~~~~~~~~~~~~
+
+- ``retry`` is bounded. Sixteen cycles reach a resend of a word after the buffer has been
+  reused from its start (``retry_cover``). Longer cases, such as a second NACK during a
+  resend of several frames, may not fit.
+- The sequence width (7 bits) and the 64 descriptors of ``sdl_rtx_retry`` are fixed by the
+  package, which keeps that proof from closing by induction.
+- The ``retry`` harness is a model of the frame builder, not ``sdl_rtx_frame`` itself, so
+  the fit check and rollback of the real frame builder are not part of the proof.
+- The clock model of ``eb_two_clocks`` moves a pointer copy through the synchronizers
+  as a whole word, so it says nothing about metastability or skew between bits, which the
+  Gray code is there for. ``eb`` proves the same properties with one clock.
+- The ``mac`` proof takes ``frame_done`` free, so it shows that credit holds whatever the
+  frame builder reports, but not that the held words follow it.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench of ``make test`` a second time with Verilator's
+``--coverage-line`` and ``--coverage-user`` into ``build/coverage``, runs the same lists
+and known-failure lists on those binaries, merges the data with ``verilator_coverage`` and
+writes a report of ``rtl/`` alone, per unit and file and in total, to
+``build/coverage/coverage.txt``. Annotated sources are written to
+``build/coverage/annotated``. The rules live in ``dv/coverage/coverage.mk``, which the
+Makefile includes. ``dv/coverage/run_sim.sh`` gives each test its own data file, because
+tests run side by side, and ``dv/coverage/report.py`` does the counting.
+
+The target fails when a list run fails, when a test of a list left no data file (a test
+listed as a known failure is noted instead), when an exclusion matches no point, when line
+or branch coverage of ``rtl/`` is below 90 %, or when a cover point of the test plan was
+never hit.
+
+Counting
+~~~~~~~~
+
+Verilator's line coverage gives two kinds of point. A line point counts the entries into a
+block of statements, and each ``case`` item has one of its own. A branch point counts one
+arm of an ``if`` (the ``else`` arm too, even when it is not written) or one side of a
+``?:`` operator. We count:
+
+- lines: every source line that a line or branch point spans, covered when any point that
+  spans it was reached;
+- branches: every branch point, covered when it was reached.
+
+Points are keyed by file, line and column, so every instance of a module adds to one count,
+and the two builds and all testbenches are merged. Code that no build elaborates (a
+``generate`` arm that neither build takes) has no points and is not counted. Concurrent
+assertions give no line points.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.tsv`` holds one row per excluded range: file, lines, kind (line,
+branch or both) and the reason.
+
+We exclude only code that cannot run in the codec or that the tool cannot count:
+
+- the assertion block of ``sdl_dec8b10b``, whose guarding ``if`` reads 0 although its
+  immediate assertions fire when violated;
+- the constant functions of ``sdl_ram_1r1w`` that choose the memory macro at elaboration;
+- ``if`` arms that end in ``return`` inside a function (``end_verdict`` and ``seq_check``
+  in ``sdl_rrx_seq``, ``gap_after`` in ``sdl_rtx_out``). Verilator 5.052 never counts
+  such an arm, which we reproduced on a module of 20 lines;
+- the ``sdl_rrx_ident`` arm for an ALIGN word without the abort flag, because
+  ``sdl_mlane_rx`` passes an ALIGN of a consumed column to ``sdl_rrx`` only with the flag
+  set.
+
+The report fails on a row that matches no point, so a row left behind by an RTL change
+is found. Rows name line numbers and have to be checked when the file changes.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/tb/sdl_tb_cover.sv`` holds one covergroup per direction of the top-level testbench.
+It watches only the ports, the cable and the wire monitors' decoded streams, and samples
+on the falling edge of the sending end's clock. Both directions add to the same bins.
+Each requirement corner case and each design-review case that a simulation can show has a
+bin. DR-11 is a timing case, checked by ``make synth``, and has none. A flip counts as
+aimed when the link monitor's aim hits the word, so random flips are not attributed.
+
+.. list-table::
+   :header-rows: 1
+
    * - Bin
      - Case
      - Taken when
@@ -1578,102 +1671,10 @@ Cost of coverage
 
 Measured on this machine while it ran other jobs (load average about 22 on 8 cores), so
 the CPU times are the figures to compare:
->>>>>>> cov
 
 .. list-table::
    :header-rows: 1
 
-<<<<<<< HEAD
-   * - Proof property
-     - Concurrent twin
-   * - ``deskew``: ``p_first_in_order``, ``p_second_in_order``, ``p_second_behind``,
-       ``p_tracked_held``, ``p_level``, ``p_overflow``, ``p_head_latency``
-     - ``a_`` assertions of the same names in ``sdl_fv_deskew``
-   * - ``eb``: ``p_first_in_order``, ``p_second_in_order``, ``p_data_accepted``,
-       ``p_no_extra_word``, ``p_read_wait``, the invariants
-     - ``a_`` assertions of the same names in ``sdl_fv_eb`` (``a_tracked_stored`` for
-       both stored entries)
-   * - ``eb``: ``p_no_cc_out``
-     - ``a_no_cc_out`` in ``sdl_lane_eb``
-   * - ``mac``: ``p_take_within_model``, ``p_credit_within_model``
-     - ``a_take_within_model``, ``a_credit_within_model`` in ``sdl_fv_mac``
-   * - ``mac``: ``p_grant_within_credit``, ``p_grant_vc``
-     - ``a_grant_within_credit``, ``a_grant_vc`` in ``sdl_mac``
-   * - ``retry``: ``p_resent_word``, ``p_resent_length``, ``p_resend_order``,
-       ``p_resend_after_rewind``
-     - ``a_`` assertions of the same names in ``sdl_fv_retry``
-
-Seeds 1, 2 and 3 pass, each in a few seconds. With the read address of the elastic
-buffer storage moved by one entry, the simulation stops on ``a_first_in_order``.
-
-Faults that the proofs catch
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-To check the harnesses we put one-line faults into copies of ``rtl/`` by hand and ran the
-proof on each copy. These are deliberate test bugs, outside every make target and apart
-from the mutant table. Every one stopped its proof. A failure means a counterexample, and
-undecided means the induction step failed and the base case of the proof's depth passed,
-which ``make formal`` also counts as a failure.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Fault in the copy
-     - Outcome
-   * - ``deskew``
-     - full one word early (``stored == DEPTH - 1``)
-     - fails ``p_overflow``
-   * - ``deskew``
-     - write address wrong on the second pass (top pointer bit folded in)
-     - fails ``p_second_in_order``
-   * - ``deskew``
-     - head dropped on a push without a pop
-     - fails ``p_level``
-   * - ``eb``, ``eb_two_clocks``
-     - storage read one entry ahead
-     - fails ``p_first_in_order``, ``p_second_in_order``
-   * - ``eb_two_clocks``
-     - every word, not only CC, dropped above the high mark
-     - undecided on ``p_data_accepted``
-   * - ``eb_two_clocks``
-     - write pointer copy one ahead before its synchronizer
-     - fails ``p_read_fill``
-   * - ``mac``
-     - credit left out of the grant length
-     - fails ``p_grant_within_credit``
-   * - ``mac``
-     - FCT credited twice over
-     - fails ``p_credit_within_model``
-   * - ``mac``
-     - a take no longer marks the pipeline stale
-     - undecided on ``p_grant_within_credit``
-   * - ``retry``
-     - rewind restarts one frame past the oldest unacknowledged one
-     - fails ``p_resend_order``
-   * - ``retry``
-     - release reads the first entry of the wrong frame, so the tail runs ahead
-     - fails ``p_resent_word``
-   * - ``retry``
-     - word fetch does not advance within a frame
-     - fails ``p_resent_word``
-
-Limits of the proofs
-~~~~~~~~~~~~~~~~~~~~
-
-- ``retry`` is bounded. Sixteen cycles reach a resend of a word after the buffer has been
-  reused from its start (``retry_cover``). Longer cases, such as a second NACK during a
-  resend of several frames, may not fit.
-- The sequence width (7 bits) and the 64 descriptors of ``sdl_rtx_retry`` are fixed by the
-  package, which keeps that proof from closing by induction.
-- The ``retry`` harness is a model of the frame builder, not ``sdl_rtx_frame`` itself, so
-  the fit check and rollback of the real frame builder are not part of the proof.
-- The clock model of ``eb_two_clocks`` moves a pointer copy through the synchronizers
-  as a whole word, so it says nothing about metastability or skew between bits, which the
-  Gray code is there for. ``eb`` proves the same properties with one clock.
-- The ``mac`` proof takes ``frame_done`` free, so it shows that credit holds whatever the
-  frame builder reports, but not that the held words follow it.
-=======
    * - Step
      - Plain
      - Coverage
@@ -1704,7 +1705,6 @@ testbench.
 We propose that CI run ``make coverage`` in place of ``make tbs`` and ``make test``. It runs
 every list once, on the coverage binaries, and fails when any list fails, so the suites do
 not run twice.
->>>>>>> cov
 
 Mutants
 -------
