@@ -162,3 +162,8 @@ is listed in :doc:`known_issues`.
      - assertion ``a_no_bcast_in_sif`` in ``sdl_rtx``, active in every test, ``clean`` and
        ``positions_bc`` (``make test-dll``), and ``bc_idle`` (``make test-large``, zero
        episodes)
+
+Every case that a simulation can show also has a cover point in the top-level testbench,
+named after its id (``dr1_align_error`` to ``dr10_credit_exhausted`` and
+``r2_1_outage_after_fresh_link`` to ``r2_5_bc_during_idle_frame``), and ``make coverage``
+fails when one of them is never hit. DR-11 is a timing case and has none.
