@@ -4,8 +4,10 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-seed=${1:?usage: draw.sh SEED [ROWS_PER_UNIT_AND_CLASS]}
-quota_default=${2:-}
+usage="usage: draw.sh SEED (first draw) or draw.sh SEED UNIT ROWS (rows added later)"
+seed=${1:?$usage}
+add_unit=${2:-}
+add_rows=${3:-}
 
 # UNITS
 # unit, file pattern, rows per class (control, data)
@@ -84,6 +86,55 @@ pick_test() {
   esac
 }
 
+# Ids are never reused, also those of rows that have left the table and are named in its
+# comments.
+next_id() {
+  { grep -o 'm[0-9][0-9]*' "$table" || true; } | tr -d m |
+    awk '$1 + 0 > last { last = $1 + 0 } END { printf "m%02d", last + 1 }'
+}
+
+# A line is in the table when a row names it or its text in the same file, because the
+# runner finds a row's line by its text once the file has moved.
+in_table() {
+  awk -F'\t' -v f="$1" -v n="$2" -v t="$3" '$4 == f && ($5 == n || $6 == t) { found = 1 }
+    END { exit !found }' "$table"
+}
+
+# Draws COUNT rows of one unit and class with shuf, from candidate lines not yet in the table.
+draw_rows() {
+  local unit=$1 class=$2 count=$3 patterns=$4 files file line text code pair old_op new_op
+  local new_code new_text added=0
+  # shellcheck disable=SC2086
+  files=$(ls $patterns)
+  # shellcheck disable=SC2086
+  while IFS=$'\t' read -r file line; do
+    text=$(sed -n "${line}p" "$file")
+    code=${text%%//*}
+    for pair in $(printf '%s\n' "${!operators[@]}" |
+      shuf --random-source=<(random_source "$seed-$file-$line")); do
+      old_op=${operators[$pair]%%#*}
+      new_op=${operators[$pair]#*#}
+      if [[ "$code" == *"$old_op"* ]]; then
+        new_code=${code/"$old_op"/"$new_op"}
+        new_text="${new_code}${text:${#code}}"
+        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$(next_id)" "$unit" "$class" "$file" "$line" \
+          "$text" "$new_text" "$(pick_test "$unit" "$text")" >> "$table"
+        added=$((added + 1))
+        break
+      fi
+    done
+  done < <(candidates $files | awk -v c="$class" '$1 == c' |
+    while IFS=$'\t' read -r _ line file; do
+      in_table "$file" "$line" "$(sed -n "${line}p" "$file")" || printf '%s\t%s\n' "$file" "$line"
+    done |
+    shuf -n "$count" --random-source=<(random_source "$seed-$unit-$class"))
+  [ "$added" -eq "$count" ] || echo "only $added of $count $class rows found for $unit" >&2
+}
+
+rows_in_table() {
+  awk -F'\t' -v c="$1" '$1 ~ /^m[0-9]/ && (c == "" || $3 == c)' "$table" | wc -l
+}
+
 if [ ! -f "$table" ]; then
   {
     echo "# Deliberate test bugs: each row is a one-line fault applied to a copy of rtl/ by"
@@ -93,35 +144,43 @@ if [ ! -f "$table" ]; then
   } > "$table"
 fi
 
-for entry in "${units[@]}"; do
-  read -r unit patterns <<< "$entry"
-  # shellcheck disable=SC2086
-  files=$(ls $patterns)
-  for class in control data; do
-    count=${quota_default:-${quota[$unit]}}
-    # shellcheck disable=SC2086
-    candidates $files | awk -v c="$class" '$1 == c' |
-      while IFS=$'\t' read -r _ line file; do
-        grep -q -P "\t$file\t$line\t" "$table" || printf '%s\t%s\n' "$file" "$line"
-      done |
-      shuf -n "$count" --random-source=<(random_source "$seed-$unit-$class") |
-      while IFS=$'\t' read -r file line; do
-        text=$(sed -n "${line}p" "$file")
-        code=${text%%//*}
-        for pair in $(printf '%s\n' "${!operators[@]}" |
-          shuf --random-source=<(random_source "$seed-$file-$line")); do
-          old_op=${operators[$pair]%%#*}
-          new_op=${operators[$pair]#*#}
-          if [[ "$code" == *"$old_op"* ]]; then
-            new_code=${code/"$old_op"/"$new_op"}
-            new_text="${new_code}${text:${#code}}"
-            next_id=$(($(grep -c -v '^#\|^id' "$table" || true) + 1))
-            printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$class" "$file" "$line" \
-              "$text" "$new_text" "$(pick_test "$unit" "$text")" >> "$table"
-            break
-          fi
-        done
-      done
+# FIRST DRAW
+if [ -z "$add_unit" ]; then
+  if [ "$(rows_in_table "")" -ne 0 ]; then
+    echo "the table is drawn already, so a later draw names a unit and a row count" >&2
+    exit 1
+  fi
+  for entry in "${units[@]}"; do
+    read -r unit patterns <<< "$entry"
+    for class in control data; do
+      draw_rows "$unit" "$class" "${quota[$unit]}" "$patterns"
+    done
   done
+  rows_in_table ""
+  exit 0
+fi
+
+# LATER DRAW
+# Each added row takes the class that has fewer rows in the table, control on a tie, so
+# the table stays half in control logic.
+patterns=""
+for entry in "${units[@]}"; do
+  read -r unit unit_patterns <<< "$entry"
+  [ "$unit" = "$add_unit" ] && patterns=$unit_patterns
 done
-grep -c -v "^#\|^id" "$table" || true
+[ -n "$patterns" ] || { echo "unknown unit $add_unit" >&2; exit 1; }
+[[ "$add_rows" =~ ^[1-9][0-9]*$ ]] || { echo "$usage" >&2; exit 1; }
+control=$(rows_in_table control)
+data=$(rows_in_table data)
+add_control=0
+add_data=0
+for ((k = 0; k < add_rows; k++)); do
+  if [ $((control + add_control)) -le $((data + add_data)) ]; then
+    add_control=$((add_control + 1))
+  else
+    add_data=$((add_data + 1))
+  fi
+done
+[ $add_control -gt 0 ] && draw_rows "$add_unit" control $add_control "$patterns"
+[ $add_data -gt 0 ] && draw_rows "$add_unit" data $add_data "$patterns"
+rows_in_table ""

@@ -2,6 +2,7 @@
 # Applies mutants from the table to copies of rtl/ and runs the test named for each.
 set -u
 cd "$(dirname "$0")/../.."
+root=$PWD
 
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
@@ -16,12 +17,128 @@ units=${*:-all}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-# One mutant: copy, apply, build, run, and a verdict line in its own folder.
-run_one() {
-  local id=$1 unit=$2 file=$4 line=$5 old=$6 new=$7 test=$8
-  local dir="$out/$id" kind name seed now verdict status
+# OBJECT CACHE
+# Two copies differ in one line, so most of the C++ that Verilator writes for them is the
+# same. Each copy is verilated from inside its folder with relative source paths, so that
+# the generated files carry no folder name, and ccache keeps the objects under the output
+# folder. The base build of each testbench fills the cache before its mutants start.
+if [ "${MUTANT_CACHE:-1}" = 1 ] && command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="$out/ccache"
+  export CCACHE_BASEDIR="$out"
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-4G}
+  ccache --zero-stats > /dev/null
+  caching=1
+else
+  [ "${MUTANT_CACHE:-1}" = 1 ] && echo "ccache not found, so every mutant is compiled in full"
+  caching=0
+fi
+
+# TESTBENCHES
+# Sets top, tb_f and params for a test kind, or fails for an unknown one.
+testbench() {
+  case "$1" in
+    lane) top=tb_sdl_lane tb_f=dv/unit/lane/lane_tb.f params= ;;
+    mlane_rx) top=tb_sdl_mlane_rx tb_f=dv/unit/lane/mlane_rx_tb.f params= ;;
+    dll_small) top=tb_sdl_dll tb_f=dv/unit/dll/dll_tb.f params=-GLARGE=0 ;;
+    dll_large) top=tb_sdl_dll tb_f=dv/unit/dll/dll_tb.f params=-GLARGE=1 ;;
+    mac_small) top=tb_sdl_mac tb_f=dv/unit/mac/mac_tb.f params=-GLARGE=0 ;;
+    mac_large) top=tb_sdl_mac tb_f=dv/unit/mac/mac_tb.f params=-GLARGE=1 ;;
+    top_small) top=sdl_tb_top tb_f=dv/tb.f params=-GBUILD_SMALL=1 ;;
+    top_large) top=sdl_tb_top tb_f=dv/tb.f params=-GBUILD_SMALL=0 ;;
+    *) return 1 ;;
+  esac
+}
+
+# Unit testbenches without a test name run every case and count failures.
+runs_all_cases() {
+  [ "$1" = lane ] || [ "$1" = mlane_rx ]
+}
+
+# Builds the copy of rtl/ in a folder against the testbench of a test kind.
+build_copy() {
+  local dir=$1 kind=$2 build_jobs=${3:-1} top tb_f params
+  testbench "$kind" || return 2
+  # shellcheck disable=SC2086
+  (cd "$dir" && "$verilator" $tb_flags -j "$build_jobs" -Mdir obj -F rtl/sdl.f -F "$root/$tb_f" $params \
+    --top-module "$top" -o Vsim) > "$dir/build.log" 2>&1
+}
+
+# Runs the test of a row in a folder and prints PASS, FAIL, ASSERT or TIME LIMIT.
+run_copy() {
+  local dir=$1 kind=$2 name=$3 seed=$4 status
+  if runs_all_cases "$kind"; then
+    timeout "$time_limit" "$dir/obj/Vsim" +SEED=1 > "$dir/run.log" 2>&1 < /dev/null
+  else
+    timeout "$time_limit" "$dir/obj/Vsim" +TEST="$name" +SEED="$seed" > "$dir/run.log" 2>&1 < /dev/null
+  fi
+  status=$?
+  if [ $status -eq 124 ]; then
+    echo "TIME LIMIT"
+  elif runs_all_cases "$kind" && [ $status -eq 0 ] && grep -q ", 0 failed" "$dir/run.log"; then
+    echo PASS
+  elif ! runs_all_cases "$kind" && [ $status -eq 0 ] &&
+    grep -q "^PASS $name seed $seed\$" "$dir/run.log" && ! grep -q "^FAIL" "$dir/run.log"; then
+    echo PASS
+  elif grep -q "Assertion failed" "$dir/run.log"; then
+    echo ASSERT
+  else
+    echo FAIL
+  fi
+}
+
+# BASE RUNS
+# Each testbench is built once from the unmodified rtl/, which also fills the cache, and
+# every test named by a selected row runs once on it. A kill counts only against a test
+# that passes there.
+base_build() {
+  local kind=$1 dir="$out/base/$1" start=$SECONDS
   rm -rf "$dir"
   mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  if ! testbench "$kind"; then
+    echo "UNKNOWN TEST $kind" > "$dir/built"
+  elif ! build_copy "$dir" "$kind" "$base_jobs"; then
+    echo "NOT BUILT" > "$dir/built"
+  else
+    echo BUILT > "$dir/built"
+  fi
+  echo $((SECONDS - start)) > "$dir/seconds"
+}
+
+base_run() {
+  local test=$1 kind name seed built dir result start=$SECONDS
+  read -r kind name seed <<< "$test"
+  dir="$out/base/$kind/$(echo "${name:-all} ${seed:-1}" | tr ' ' '_')"
+  mkdir -p "$dir"
+  built=$(cat "$out/base/$kind/built" 2> /dev/null || echo "NOT BUILT")
+  if [ "$built" != BUILT ]; then
+    result=$built
+  else
+    mkdir -p "$dir/obj"
+    ln -sf "$out/base/$kind/obj/Vsim" "$dir/obj/Vsim"
+    result=$(run_copy "$dir" "$kind" "$name" "$seed")
+  fi
+  echo "$result" > "$dir/result"
+  echo $((SECONDS - start)) > "$dir/seconds"
+}
+
+base_result() {
+  local kind name seed
+  read -r kind name seed <<< "$1"
+  cat "$out/base/$kind/$(echo "${name:-all} ${seed:-1}" | tr ' ' '_')/$2" 2> /dev/null || echo "NO RESULT"
+}
+
+# MUTANT RUNS
+# One mutant: copy, apply, build, run, and a verdict line in its own folder.
+run_one() {
+  local id=$1 file=$4 line=$5 old=$6 new=$7 test=$8
+  local dir="$out/$id" kind name seed now verdict start=$SECONDS
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  read -r kind name seed <<< "$test"
   cp -r rtl "$dir/rtl"
 
   # APPLY
@@ -33,53 +150,24 @@ run_one() {
         END { print at }')
     if [ -z "$line" ]; then
       echo "LINE GONE" > "$dir/verdict"
+      echo $((SECONDS - start)) > "$dir/seconds"
       return
     fi
   fi
+  echo "$line" > "$dir/line"
   NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
     "$dir/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/$file"
 
-  # BUILD
-  read -r kind name seed <<< "$test"
-  local top tb_f params
-  case "$kind" in
-    lane) top=tb_sdl_lane tb_f=dv/unit/lane/lane_tb.f params= ;;
-    dll_small) top=tb_sdl_dll tb_f=dv/unit/dll/dll_tb.f params=-GLARGE=0 ;;
-    dll_large) top=tb_sdl_dll tb_f=dv/unit/dll/dll_tb.f params=-GLARGE=1 ;;
-    mac_small) top=tb_sdl_mac tb_f=dv/unit/mac/mac_tb.f params=-GLARGE=0 ;;
-    mac_large) top=tb_sdl_mac tb_f=dv/unit/mac/mac_tb.f params=-GLARGE=1 ;;
-    top_small) top=sdl_tb_top tb_f=dv/tb.f params=-GBUILD_SMALL=1 ;;
-    top_large) top=sdl_tb_top tb_f=dv/tb.f params=-GBUILD_SMALL=0 ;;
-    *)
-      echo "UNKNOWN TEST $kind" > "$dir/verdict"
-      return
-      ;;
-  esac
-  # shellcheck disable=SC2086
-  if ! "$verilator" $tb_flags -j 1 -Mdir "$dir/obj" -F "$dir/rtl/sdl.f" -F "$tb_f" $params \
-    --top-module "$top" -o Vsim > "$dir/build.log" 2>&1; then
-    echo "NOT BUILT" > "$dir/verdict"
-    return
-  fi
-
-  # RUN
-  if [ "$kind" = lane ]; then
-    timeout "$time_limit" "$dir/obj/Vsim" +SEED=1 > "$dir/run.log" 2>&1 < /dev/null
+  # BUILD AND RUN
+  if ! build_copy "$dir" "$kind"; then
+    verdict="NOT BUILT"
   else
-    timeout "$time_limit" "$dir/obj/Vsim" +TEST="$name" +SEED="$seed" > "$dir/run.log" 2>&1 < /dev/null
-  fi
-  status=$?
-  if [ $status -eq 124 ]; then
-    verdict="TIME LIMIT"
-  elif [ "$kind" = lane ] && [ $status -eq 0 ] && grep -q ", 0 failed" "$dir/run.log"; then
-    verdict=SURVIVED
-  elif [ "$kind" != lane ] && [ $status -eq 0 ] && grep -q "^PASS $name seed $seed\$" "$dir/run.log" &&
-    ! grep -q "^FAIL" "$dir/run.log"; then
-    verdict=SURVIVED
-  elif grep -q "Assertion failed" "$dir/run.log"; then
-    verdict="KILLED by an assertion"
-  else
-    verdict="KILLED by a test check"
+    case $(run_copy "$dir" "$kind" "$name" "$seed") in
+      PASS) verdict=SURVIVED ;;
+      ASSERT) verdict="KILLED by an assertion" ;;
+      FAIL) verdict="KILLED by a test check" ;;
+      *) verdict="TIME LIMIT" ;;
+    esac
   fi
   if [ "$verdict" = SURVIVED ] && [ -f "$equivalent" ]; then
     local module
@@ -87,6 +175,7 @@ run_one() {
     [ -n "$module" ] && verdict=$(prove_equivalent "$dir" "$module")
   fi
   echo "$verdict" > "$dir/verdict"
+  echo $((SECONDS - start)) > "$dir/seconds"
 }
 
 # A survivor listed as equivalent is compared with the original module by eqy.
@@ -94,7 +183,7 @@ prove_equivalent() {
   local dir=$1 module=$2
   cat > "$dir/equiv.eqy" << END
 [gold]
-read_slang -F $PWD/rtl/sdl.f --top $module
+read_slang -F $root/rtl/sdl.f --top $module
 prep -top $module
 
 [gate]
@@ -113,22 +202,64 @@ END
   fi
 }
 
-# RUN THE SELECTED ROWS SIDE BY SIDE
+# SELECTED ROWS
 ids=()
+rows=()
+tests=()
+kinds=()
+declare -A seen_test=()
+declare -A seen_kind=()
 while IFS=$'\t' read -r id unit class file line old new test; do
   case "$id" in '#'* | id | '') continue ;; esac
   if [ "$units" != all ] && ! echo " $units " | grep -q " $unit \| $id "; then continue; fi
   ids+=("$id")
+  rows+=("$id"$'\t'"$unit"$'\t'"$class"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test")
+  if [ -z "${seen_test[$test]-}" ]; then
+    seen_test[$test]=1
+    tests+=("$test")
+  fi
+  if [ -z "${seen_kind[${test%% *}]-}" ]; then
+    seen_kind[${test%% *}]=1
+    kinds+=("${test%% *}")
+  fi
+done < "$table"
+
+# BASE BUILDS FIRST, THEN BASE RUNS AND MUTANTS SIDE BY SIDE
+# The base builds share the jobs among them, because nothing else runs beside them.
+base_jobs=$((jobs / (${#kinds[@]} > 0 ? ${#kinds[@]} : 1)))
+[ $base_jobs -ge 1 ] || base_jobs=1
+for kind in "${kinds[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  base_build "$kind" &
+done
+wait
+
+for test in "${tests[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  base_run "$test" &
+done
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id unit class file line old new test <<< "$row"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   run_one "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test" &
-done < "$table"
+done
 wait
 
 # REPORT
+for kind in "${kinds[@]}"; do
+  printf 'base\t%s\t%s\t%ss\n' "$kind build" "$(cat "$out/base/$kind/built" 2> /dev/null || echo "NOT BUILT")" \
+    "$(cat "$out/base/$kind/seconds" 2> /dev/null || echo "?")"
+done
+for test in "${tests[@]}"; do
+  printf 'base\t%s\t%s\t%ss\n' "$test" "$(base_result "$test" result)" "$(base_result "$test" seconds)"
+done
 bad=0
 killed=0
 for id in "${ids[@]}"; do
   verdict=$(cat "$out/$id/verdict" 2> /dev/null || echo "NO RESULT")
+  test=$(awk -F'\t' -v i="$id" '$1 == i { print $8 }' "$table")
+  base=$(base_result "$test" result)
+  [ "$base" != PASS ] && verdict="NO BASE ($test on the unmodified RTL: $base)"
   row=$(awk -F'\t' -v i="$id" '$1 == i { print $2 "\t" $4 ":" $5 "\t" $8 }' "$table")
   note=""
   if [[ "$verdict" == KILLED* ]] || [[ "$verdict" == EQUIVALENT* ]]; then
@@ -138,7 +269,11 @@ for id in "${ids[@]}"; do
   else
     bad=$((bad + 1))
   fi
-  printf '%s\t%s\t%s%s\n' "$id" "$row" "$verdict" "$note"
+  printf '%s\t%s\t%s%s\t%ss\n' "$id" "$row" "$verdict" "$note" "$(cat "$out/$id/seconds" 2> /dev/null || echo "?")"
 done
+if [ $caching = 1 ]; then
+  ccache --print-stats | awk '$1 ~ /_cache_hit$/ { hits += $2 } $1 == "cache_miss" { misses += $2 }
+    END { printf "ccache: %d objects from the cache, %d compiled\n", hits, misses }'
+fi
 echo "${#ids[@]} mutants, $killed killed or shown equivalent, $bad neither killed, equivalent nor waived"
 [ ${#ids[@]} -gt 0 ] && [ $bad -eq 0 ]
