@@ -22,6 +22,8 @@ out=$(cd "$out" && pwd)
 # same. Each copy is verilated from inside its folder with relative source paths, so that
 # the generated files carry no folder name, and ccache keeps the objects under the output
 # folder. The base build of each testbench fills the cache before its mutants start.
+# Verilator would otherwise join its files into one unit per build job, and one changed
+# line would then recompile half of the testbench, so each file is compiled on its own.
 if [ "${MUTANT_CACHE:-1}" = 1 ] && command -v ccache > /dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR="$out/ccache"
@@ -31,10 +33,16 @@ if [ "${MUTANT_CACHE:-1}" = 1 ] && command -v ccache > /dev/null; then
   export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-4G}
   ccache --zero-stats > /dev/null
   caching=1
+  output_groups="--output-groups 0"
 else
   [ "${MUTANT_CACHE:-1}" = 1 ] && echo "ccache not found, so every mutant is compiled in full"
   caching=0
+  output_groups=
 fi
+
+# The testbench is copied once, so that every build of the run sees the same files.
+rm -rf "$out/dv"
+cp -r dv "$out/dv"
 
 # TESTBENCHES
 # Sets top, tb_f and params for a test kind, or fails for an unknown one.
@@ -62,8 +70,8 @@ build_copy() {
   local dir=$1 kind=$2 build_jobs=${3:-1} top tb_f params
   testbench "$kind" || return 2
   # shellcheck disable=SC2086
-  (cd "$dir" && "$verilator" $tb_flags -j "$build_jobs" -Mdir obj -F rtl/sdl.f -F "$root/$tb_f" $params \
-    --top-module "$top" -o Vsim) > "$dir/build.log" 2>&1
+  (cd "$dir" && "$verilator" $tb_flags -j "$build_jobs" $output_groups -Mdir obj -F rtl/sdl.f \
+    -F "$out/$tb_f" $params --top-module "$top" -o Vsim) > "$dir/build.log" 2>&1
 }
 
 # Runs the test of a row in a folder and prints PASS, FAIL, ASSERT or TIME LIMIT.

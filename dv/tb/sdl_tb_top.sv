@@ -818,6 +818,68 @@ module sdl_tb_top #(
       .m_axis_rsp(m_axis_rsp_a)
   );
 
+  // MULTI-LANE LAYER IN RESET
+  // The outputs of each codec's sdl_mlane instance, which carry no port of the codec, are
+  // checked at the same edges as the ports, in the tests that set mlane_reset_check.
+  // Instance and port names are those of the implementation and multi-lane chapters.
+  bit mlane_reset_check = 0;
+  int unsigned mlane_reset_checks = 0;
+
+  function automatic void check_mlane_reset(input string end_name, input logic tx_ready,
+                                            input logic [DP-1:0] rx_valid, input logic mask_change,
+                                            input logic link_up, input logic dll_reset,
+                                            input logic link_restart,
+                                            input sdl_word_t [NL-1:0] lane_tx_word,
+                                            input sdl_link_stat_t stat);
+    string seen = "";
+    if (tx_ready !== 1'b0) seen = {seen, $sformatf(" tx_ready %b", tx_ready)};
+    if (rx_valid !== '0) seen = {seen, $sformatf(" rx_valid %b", rx_valid)};
+    if (mask_change !== 1'b0) seen = {seen, $sformatf(" mask_change %b", mask_change)};
+    if (link_up !== 1'b0 || stat.link_up !== 1'b0) seen = {seen, " link_up"};
+    if (dll_reset !== 1'b0) seen = {seen, $sformatf(" dll_reset %b", dll_reset)};
+    if (link_restart !== 1'b0) seen = {seen, $sformatf(" link_restart %b", link_restart)};
+    for (int l = 0; l < NL; l++) begin
+      if (lane_tx_word[l] !== cw_word(CW_IDLE, 16'h0000))
+        seen = {seen, $sformatf(" lane%0d word %h", l, lane_tx_word[l])};
+    end
+    if (stat.tx_mask !== '0 || stat.rx_mask !== '0)
+      seen = {seen, $sformatf(" masks tx %b rx %b", stat.tx_mask, stat.rx_mask)};
+    if (stat.dll_fresh !== 1'b1) seen = {seen, $sformatf(" dll_fresh %b", stat.dll_fresh)};
+    if (stat.ev_peer_reset !== 1'b0 || stat.ev_stripe_err !== 1'b0 || stat.ev_align_err !== 1'b0)
+      seen = {
+        seen,
+        $sformatf(
+            " events peer %b stripe %b align %b",
+            stat.ev_peer_reset,
+            stat.ev_stripe_err,
+            stat.ev_align_err
+        )
+      };
+    if (seen != "") tb_error($sformatf("%s: multi-lane layer in reset:%s", end_name, seen));
+  endfunction
+
+  always @(posedge clk_a) begin
+    if (mlane_reset_check && edges_a >= 2 && rst_n_a === 1'b0) begin
+      check_mlane_reset("end a", u_codec_a.u_mlane.tx_ready, u_codec_a.u_mlane.rx_valid,
+                        u_codec_a.u_mlane.mask_change, u_codec_a.u_mlane.link_up,
+                        u_codec_a.u_mlane.dll_reset, u_codec_a.u_mlane.link_restart,
+                        u_codec_a.u_mlane.lane_tx_word, u_codec_a.u_mlane.stat);
+      mlane_reset_checks++;
+    end
+  end
+
+  always @(posedge clk_b) begin
+    if (mlane_reset_check && edges_b >= 2 && rst_n_b === 1'b0) begin
+      check_mlane_reset("end b", u_codec_b.u_mlane.tx_ready, u_codec_b.u_mlane.rx_valid,
+                        u_codec_b.u_mlane.mask_change, u_codec_b.u_mlane.link_up,
+                        u_codec_b.u_mlane.dll_reset, u_codec_b.u_mlane.link_restart,
+                        u_codec_b.u_mlane.lane_tx_word, u_codec_b.u_mlane.stat);
+      mlane_reset_checks++;
+    end
+  end
+
+  final if (mlane_reset_check) $display("multi-lane reset checks %0d", mlane_reset_checks);
+
   // WATCHDOG
   longint unsigned cycle_count = 0;
 

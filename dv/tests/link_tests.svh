@@ -309,6 +309,42 @@ task automatic test_reset_access();
   drain(200_000);
 endtask
 
+// Without a single fault the multi-lane layer makes no error word of its own, so its
+// counters stay at zero at both ends, from power-up and again at the end that is reset.
+task automatic expect_no_stripe_errors(input int unsigned which, input string what);
+  logic [11:0] addresses[3] = '{STRIPE_ERR, ALIGN_ERR, CODE_ERR};
+  string names[3] = '{"STRIPE_ERR", "ALIGN_ERR", "CODE_ERR"};
+  logic [31:0] value;
+  for (int i = 0; i < 3; i++) begin
+    read_register(which, addresses[i], value);
+    if (value != 0)
+      tb_error($sformatf("%s, end %s: %s reads %0d", what, which == 0 ? "a" : "b", names[i], value));
+  end
+endtask
+
+task automatic test_clean_counters();
+  wait_link_up(50_000, "reset");
+  set_traffic(1, 300, 20, 70);
+  bc_enable[0] = 1;
+  bc_enable[1] = 1;
+  bc_gap[0] = 95;
+  bc_gap[1] = 95;
+  cycles(10_000);
+  for (int e = 0; e < ENDS; e++) expect_no_stripe_errors(e, "after power-up");
+  if (u_link_a.polarity_flips != 0 || u_link_b.polarity_flips != 0)
+    tb_error($sformatf(
+             "retry episodes on a clean link: a %0d, b %0d",
+             u_link_a.polarity_flips,
+             u_link_b.polarity_flips
+             ));
+  reset_core(0, 40);
+  wait_link_up(100_000, "core reset");
+  cycles(10_000);
+  drain(200_000);
+  expect_no_stripe_errors(0, "after a core reset of end a");
+  if (mlane_reset_checks == 0) tb_error("the multi-lane layer was never checked in reset");
+endtask
+
 task automatic run_link_test(output bit found);
   found = 1;
   case (test_name)
@@ -379,6 +415,11 @@ task automatic run_link_test(output bit found);
       test_rx_reset();
     end
     "reset_access": test_reset_access();
+    "clean_counters": begin
+      mlane_reset_check = 1;
+      power_up(20);
+      test_clean_counters();
+    end
     default: found = 0;
   endcase
 endtask
