@@ -129,6 +129,14 @@ and ``pready`` must be low, and ``tvalid`` and broadcast ``valid`` of the master
 must be low. The sinks check that the codec holds a stalled beat stable and that
 ``tkeep`` follows the port rules.
 
+Tests that set ``mlane_reset_check`` (today ``clean_counters``) also check the outputs of
+the ``u_mlane`` instance of each codec at the same edges, against the reset values of
+:doc:`mlane`. While ``rst_n`` is low, ``tx_ready``, ``rx_valid``, ``mask_change``,
+``link_up``, ``dll_reset`` and ``link_restart`` must be low, every ``lane_tx_word`` must be
+IDLE, both masks in ``stat`` must be empty with the DLL-fresh flag set, and no event of
+``stat`` may pulse. These outputs reach no port of the codec, so the ports alone cannot
+show them.
+
 Tests
 -----
 
@@ -197,6 +205,12 @@ test name and seed. A watchdog fails a test that runs past its cycle limit
      - traffic both ways, then the A to B cable is pulled for 3,000 cycles with its
        recovered clock stopped, and plugged back in
      - link up again without a peer reset, nothing lost or duplicated, traffic resumes
+   * - ``clean_counters`` (large build only)
+     - traffic and broadcasts both ways with no fault, then a 40-cycle core reset of end A,
+       more traffic and a drain
+     - STRIPE_ERR, ALIGN_ERR and CODE_ERR read zero at both ends after power-up and at
+       end A after its reset, no retry episode before the reset, and the multi-lane layer
+       checked in reset as described above
    * - ``flips``
      - traffic with 24 single bit flips, 2,500 cycles apart, alternating between the
        directions, each on a random lane and bit
@@ -1066,7 +1080,132 @@ CI runs the rows of ``sdl_lane``, ``sdl_rtx``, ``sdl_rrx`` and ``sdl_mac``
 (``make mutants-ci``). In the run on a clean clone, 15 of those 18 were killed (six of them
 by an assertion in the mutated unit), m03 was shown equivalent by eqy, and m09 and m24
 are waived: m09 changes hold words that are never read, and m24 differs only when BW_MIN
-is not below BW_MAX, which the register description forbids. The rows of ``sdl_mlane``,
-``sdl_vcb`` and ``sdl_mgmt`` run on the top-level testbench and have not been run yet.
-The row m19 names a line of ``sdl_vcb_tx`` that has since been removed, so it will leave
-the table at its first run.
+is not below BW_MAX, which the register description forbids. The rows of ``sdl_mgmt``
+run on the top-level testbench and have not been run yet. The rows of ``sdl_mlane`` and
+``sdl_vcb`` are described below.
+
+Runner
+~~~~~~
+
+The runner first builds each testbench that the selected rows name from the unmodified
+``rtl/``, and runs every named test on it once. A row whose test does not pass there is
+reported as NO BASE and counts as neither killed nor equivalent, because a kill by a test
+that already fails means nothing. The testbench files are copied into the output folder
+when the run starts, so every build of one run sees the same testbench.
+
+Each mutant is a full Verilator build. When ``ccache`` is installed, the runner compiles
+through it (Verilator's ``OBJCACHE``) with the cache in ``mutants/ccache`` of the build
+folder, so it needs no home folder. The base build fills the cache. Each copy is verilated
+from inside its own folder with relative paths, and Verilator writes one object per C++
+file (``--output-groups 0``), so a mutant recompiles only the files that its line
+changes. Without ``ccache``, or with ``MUTANT_CACHE=0``, every mutant is compiled in full.
+The verdicts do not depend on the cache. The report ends with the seconds each row and
+each base run took and the cache hits of the run.
+
+The table gives the seconds per row of two runs with ``MUTANT_JOBS=2`` and ``JOBS=2`` on
+a shared machine (about 22 runnable processes on 8 cores). Each row's time covers its
+copy, build and run, and eqy where it applies. Without the cache a large top-level row
+also pays the full C++ compile that the base build shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rows
+     - Without cache
+     - With cache
+   * - ``run.sh lane``
+     - m01 to m04
+     - LANE_BEFORE
+     - LANE_AFTER
+   * - ``run.sh mlane vcb``
+     - base build of ``top_large``
+     - 869 (245 verilating, 615 compiling)
+     - not applicable
+   * - ``run.sh mlane vcb``
+     - m05, m06, m08, m31, m33 (one row each)
+     - not run
+     - 571, 554, 499, 542, 419 (about 420 to 470 of each is verilation)
+   * - ``run.sh mlane vcb``
+     - m07, m32
+     - not run
+     - 1,259 and 1,049, because their changes reach most of the generated files
+   * - ``run.sh mlane vcb``
+     - m22 (with eqy)
+     - not run
+     - 1,418
+
+Verilation of the large top level is not cached and takes most of a row's time. The
+C++ compile of a row drops from about 615 s to 20 to 50 s, except for m07 and m32. The
+whole run of 8 rows took 72 minutes.
+
+Rows of sdl_mlane and sdl_vcb
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows m19, m20 and m21 of ``sdl_vcb`` named lines that are no longer in their files,
+so the runner reported LINE GONE and the rows have left the table, with the reason in its
+comment. ``dv/mutants/draw.sh 31 vcb 3`` drew m31 to m33 in their place. A later draw
+names a seed, a unit and a number of rows. Each added row takes the class that has fewer
+rows in the table (control on a tie), so the table stays half in control logic. The lines
+come from ``shuf`` with a random source made from the seed, a line is skipped when a row
+of the same file already names its line number or its text, and the ids continue after the
+highest one that the table or its comments name.
+
+The old text of m22 appears three times in ``sdl_vcb_bc``. The runner takes the copy
+nearest the recorded line, which is the loop that counts the broadcasts dropped by a peer
+reset. Its extra pass reads one entry beyond the FIFO, and eqy shows the module unchanged.
+
+The results are those of ``bash dv/mutants/run.sh mlane vcb``. Every base test passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Test
+     - Verdict
+   * - m05
+     - ``sdl_mlane_tx``, line 82: a control word other than CW_ALIGN is taken for an ALIGN
+     - ``top_large flips 16``
+     - killed by a test check (the link never comes up)
+   * - m06
+     - ``sdl_mlane_tx``, line 233: ``tx_ready`` resets high
+     - ``top_large clean_counters 19``
+     - survived ``flips 16``, killed by the reset check of the multi-lane layer
+   * - m07
+     - ``sdl_mlane_rx``, line 241: a bad column whenever the column is not complete
+     - ``top_large flips 16``
+     - killed by an assertion (``a_pop_head`` of ``sdl_mlane_rx``)
+   * - m08
+     - ``sdl_mlane_rx``, line 382: ``ev_stripe_err`` resets high
+     - ``top_large clean_counters 19``
+     - survived ``flips 16``, killed by the reset check and by STRIPE_ERR reading 1 at
+       both ends after power-up
+   * - m22
+     - ``sdl_vcb_bc``, line 141: one pass too many in the peer reset count
+     - ``top_large traffic 4``
+     - survived the test, shown equivalent by eqy (see above)
+   * - m31
+     - ``sdl_vcb_fct``, line 111: words on ``rxd`` take credit from every other VC
+     - ``top_large traffic 4``
+     - killed by an assertion (``a_credit_bound`` of ``sdl_vcb_fct``)
+   * - m32
+     - ``sdl_vcb_rx``, line 189: a beat takes one word beyond the head count
+     - ``top_large traffic 4``
+     - killed by an assertion (``a_prefetch_bound`` of ``sdl_vcb_store``)
+   * - m33
+     - ``sdl_vcb_rx``, line 145: the EEP word of a peer reset lowers the append count
+     - ``top_large core_reset_a 12``
+     - survived ``traffic 4``, killed by a test check (packets of the old session
+       delivered without their EEP end, joined to later words)
+
+m06 and m08 change only reset values inside the multi-lane layer, which no port of the
+codec shows while it is in reset, so they survived ``flips``. Their rows now name
+``clean_counters``, which checks the outputs of ``u_mlane`` in reset against the reset
+rules of :doc:`mlane` and reads the stripe counters after a clean link-up. m33 loses the
+EEP word that closes an open packet at a peer reset, which ``traffic`` never causes. Its
+row now names ``core_reset_a``, where end B's peer reset cuts packets in progress and the
+reference model finds them joined to later words. The verdicts on the new tests come from
+the mutant binaries that this run built, run by hand with the new test's plusargs, and
+both tests pass on the unmodified ``rtl/``. They have not yet been repeated through
+``run.sh``.

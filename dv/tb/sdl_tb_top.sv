@@ -825,12 +825,10 @@ module sdl_tb_top #(
   bit mlane_reset_check = 0;
   int unsigned mlane_reset_checks = 0;
 
-  function automatic void check_mlane_reset(input string end_name, input logic tx_ready,
-                                            input logic [DP-1:0] rx_valid, input logic mask_change,
-                                            input logic link_up, input logic dll_reset,
-                                            input logic link_restart,
-                                            input sdl_word_t [NL-1:0] lane_tx_word,
-                                            input sdl_link_stat_t stat);
+  function automatic void check_mlane_reset(
+      input string end_name, input logic tx_ready, input logic [DP-1:0] rx_valid,
+      input logic mask_change, input logic link_up, input logic dll_reset, input logic link_restart,
+      input sdl_word_t [NL-1:0] lane_tx_word, input sdl_link_stat_t stat);
     string seen = "";
     if (tx_ready !== 1'b0) seen = {seen, $sformatf(" tx_ready %b", tx_ready)};
     if (rx_valid !== '0) seen = {seen, $sformatf(" rx_valid %b", rx_valid)};

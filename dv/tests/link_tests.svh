@@ -38,8 +38,7 @@ task automatic test_autostart();
              init_words_a[0] - init_words
              ));
   end
-  if (lane_active_a != '0 || lane_active_b != '0)
-    tb_error("a lane is Active with end b disabled");
+  if (lane_active_a != '0 || lane_active_b != '0) tb_error("a lane is Active with end b disabled");
   for (int l = 0; l < NL; l++) set_lane_start(1, l, 1, 0);
   wait_link_up(50_000, "end b started");
   set_traffic(1, 64, 30, 80);
@@ -95,12 +94,10 @@ task automatic test_flips(input int unsigned count, input int unsigned spacing);
   episodes[0] = u_link_a.polarity_flips;
   episodes[1] = u_link_b.polarity_flips;
   for (int d = 0; d < ENDS; d++) begin
-    tb_note($sformatf(
-            "%s: %0d bit flips, %0d retry episodes",
-            d == 0 ? "a_to_b" : "b_to_a",
-            flips[d],
-            episodes[d]
-            ));
+    tb_note(
+        $sformatf(
+        "%s: %0d bit flips, %0d retry episodes", d == 0 ? "a_to_b" : "b_to_a", flips[d], episodes[d]
+        ));
     if (flips[d] != count / 2)
       tb_error($sformatf("%0d flips placed, expected %0d", flips[d], count / 2));
     if (episodes[d] != flips[d]) begin
@@ -205,8 +202,7 @@ task automatic test_broadcast();
   bc_ready[0] = 100;
   bc_ready[1] = 100;
   drain(200_000);
-  if (u_score_ab.bc_stream.delivered_count < 20 ||
-      u_score_ba.bc_stream.delivered_count < 20) begin
+  if (u_score_ab.bc_stream.delivered_count < 20 || u_score_ba.bc_stream.delivered_count < 20) begin
     tb_error("fewer than 20 broadcasts delivered in a direction");
   end
 endtask
@@ -318,7 +314,8 @@ task automatic expect_no_stripe_errors(input int unsigned which, input string wh
   for (int i = 0; i < 3; i++) begin
     read_register(which, addresses[i], value);
     if (value != 0)
-      tb_error($sformatf("%s, end %s: %s reads %0d", what, which == 0 ? "a" : "b", names[i], value));
+      tb_error($sformatf("%s, end %s: %s reads %0d", what, which == 0 ? "a" : "b", names[i], value
+               ));
   end
 endtask
 
