@@ -1102,10 +1102,11 @@ changes. Without ``ccache``, or with ``MUTANT_CACHE=0``, every mutant is compile
 The verdicts do not depend on the cache. The report ends with the seconds each row and
 each base run took and the cache hits of the run.
 
-The table gives the seconds per row of two runs with ``MUTANT_JOBS=2`` and ``JOBS=2`` on
-a shared machine (about 22 runnable processes on 8 cores). Each row's time covers its
-copy, build and run, and eqy where it applies. Without the cache a large top-level row
-also pays the full C++ compile that the base build shows.
+The table gives the seconds per row of runs with ``MUTANT_JOBS=2`` and ``JOBS=2`` on a
+shared machine (about 22 runnable processes on 8 cores). The two lane runs came one after
+the other and gave the same verdicts. Each row's time covers its copy, build and run, and
+eqy where it applies. Without the cache a large top-level row also pays the full C++
+compile that the base build shows.
 
 .. list-table::
    :header-rows: 1
@@ -1116,8 +1117,8 @@ also pays the full C++ compile that the base build shows.
      - With cache
    * - ``run.sh lane``
      - m01 to m04
-     - LANE_BEFORE
-     - LANE_AFTER
+     - 108, 110, 146, 137 (4 min 14 s in all, the runner without base runs)
+     - 13, 15, 30, 26 after a 42 s base build and a 3 s base run (1 min 27 s in all)
    * - ``run.sh mlane vcb``
      - base build of ``top_large``
      - 869 (245 verilating, 615 compiling)
@@ -1125,19 +1126,17 @@ also pays the full C++ compile that the base build shows.
    * - ``run.sh mlane vcb``
      - m05, m06, m08, m31, m33 (one row each)
      - not run
-     - 571, 554, 499, 542, 419 (about 420 to 470 of each is verilation)
+     - 571, 554, 499, 542, 419 (330 to 515 of each is verilation, 18 to 50 compiling)
    * - ``run.sh mlane vcb``
-     - m07, m32
+     - m07, m32, m22 (m22 with eqy)
      - not run
-     - 1,259 and 1,049, because their changes reach most of the generated files
-   * - ``run.sh mlane vcb``
-     - m22 (with eqy)
-     - not run
-     - 1,418
+     - 1,259, 1,049 and 1,418, because these changes reach most of the generated files
+       (710 to 790 compiling)
 
 Verilation of the large top level is not cached and takes most of a row's time. The
-C++ compile of a row drops from about 615 s to 20 to 50 s, except for m07 and m32. The
-whole run of 8 rows took 72 minutes.
+C++ compile of a row drops from about 615 s to 18 to 50 s for five of the eight rows. For
+m07, m22 and m32 it does not drop, and on the loaded machine it took longer than the base
+build. The whole run of 8 rows took 72 minutes.
 
 Rows of sdl_mlane and sdl_vcb
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
