@@ -1141,9 +1141,9 @@ build. The whole run of 8 rows took 72 minutes.
 Rows of sdl_mlane and sdl_vcb
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rows m19, m20 and m21 of ``sdl_vcb`` named lines that are no longer in their files,
-so the runner reported LINE GONE and the rows have left the table, with the reason in its
-comment. ``dv/mutants/draw.sh 31 vcb 3`` drew m31 to m33 in their place. A later draw
+The old text of the rows m19, m20 and m21 of ``sdl_vcb`` is no longer anywhere in their
+files, so the runner's exact line search finds nothing (LINE GONE), and the rows have left
+the table with the reason in its comment. They were taken out before the run, not run. ``dv/mutants/draw.sh 31 vcb 3`` drew m31 to m33 in their place. A later draw
 names a seed, a unit and a number of rows. Each added row takes the class that has fewer
 rows in the table (control on a tie), so the table stays half in control logic. The lines
 come from ``shuf`` with a random source made from the seed, a line is skipped when a row
