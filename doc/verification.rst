@@ -1127,6 +1127,10 @@ compile that the base build shows.
      - m05, m06, m08, m31, m33 (one row each)
      - not run
      - 571, 554, 499, 542, 419 (330 to 515 of each is verilation, 18 to 50 compiling)
+   * - ``run.sh m06 m08 m33``
+     - base build, then m06, m08, m33 (lighter load)
+     - not run
+     - 500 for the base build (251 verilating, 243 compiling), then 279, 284, 277
    * - ``run.sh mlane vcb``
      - m07, m32, m22 (m22 with eqy)
      - not run
@@ -1204,7 +1208,6 @@ codec shows while it is in reset, so they survived ``flips``. Their rows now nam
 rules of :doc:`mlane` and reads the stripe counters after a clean link-up. m33 loses the
 EEP word that closes an open packet at a peer reset, which ``traffic`` never causes. Its
 row now names ``core_reset_a``, where end B's peer reset cuts packets in progress and the
-reference model finds them joined to later words. The verdicts on the new tests come from
-the mutant binaries that this run built, run by hand with the new test's plusargs, and
-both tests pass on the unmodified ``rtl/``. They have not yet been repeated through
-``run.sh``.
+reference model finds them joined to later words. ``bash dv/mutants/run.sh m06 m08 m33``
+with the new test names passed both tests on the unmodified ``rtl/`` and killed all three
+rows, so every row of ``sdl_mlane`` and ``sdl_vcb`` is now killed or shown equivalent.
