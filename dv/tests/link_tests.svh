@@ -38,8 +38,7 @@ task automatic test_autostart();
              init_words_a[0] - init_words
              ));
   end
-  if (lane_active_a != '0 || lane_active_b != '0)
-    tb_error("a lane is Active with end b disabled");
+  if (lane_active_a != '0 || lane_active_b != '0) tb_error("a lane is Active with end b disabled");
   for (int l = 0; l < NL; l++) set_lane_start(1, l, 1, 0);
   wait_link_up(50_000, "end b started");
   set_traffic(1, 64, 30, 80);
@@ -95,12 +94,10 @@ task automatic test_flips(input int unsigned count, input int unsigned spacing);
   episodes[0] = u_link_a.polarity_flips;
   episodes[1] = u_link_b.polarity_flips;
   for (int d = 0; d < ENDS; d++) begin
-    tb_note($sformatf(
-            "%s: %0d bit flips, %0d retry episodes",
-            d == 0 ? "a_to_b" : "b_to_a",
-            flips[d],
-            episodes[d]
-            ));
+    tb_note(
+        $sformatf(
+        "%s: %0d bit flips, %0d retry episodes", d == 0 ? "a_to_b" : "b_to_a", flips[d], episodes[d]
+        ));
     if (flips[d] != count / 2)
       tb_error($sformatf("%0d flips placed, expected %0d", flips[d], count / 2));
     if (episodes[d] != flips[d]) begin
@@ -205,8 +202,7 @@ task automatic test_broadcast();
   bc_ready[0] = 100;
   bc_ready[1] = 100;
   drain(200_000);
-  if (u_score_ab.bc_stream.delivered_count < 20 ||
-      u_score_ba.bc_stream.delivered_count < 20) begin
+  if (u_score_ab.bc_stream.delivered_count < 20 || u_score_ba.bc_stream.delivered_count < 20) begin
     tb_error("fewer than 20 broadcasts delivered in a direction");
   end
 endtask
@@ -309,6 +305,43 @@ task automatic test_reset_access();
   drain(200_000);
 endtask
 
+// Without a single fault the multi-lane layer makes no error word of its own, so its
+// counters stay at zero at both ends, from power-up and again at the end that is reset.
+task automatic expect_no_stripe_errors(input int unsigned which, input string what);
+  logic [11:0] addresses[3] = '{STRIPE_ERR, ALIGN_ERR, CODE_ERR};
+  string names[3] = '{"STRIPE_ERR", "ALIGN_ERR", "CODE_ERR"};
+  logic [31:0] value;
+  for (int i = 0; i < 3; i++) begin
+    read_register(which, addresses[i], value);
+    if (value != 0)
+      tb_error($sformatf("%s, end %s: %s reads %0d", what, which == 0 ? "a" : "b", names[i], value
+               ));
+  end
+endtask
+
+task automatic test_clean_counters();
+  wait_link_up(50_000, "reset");
+  set_traffic(1, 300, 20, 70);
+  bc_enable[0] = 1;
+  bc_enable[1] = 1;
+  bc_gap[0] = 95;
+  bc_gap[1] = 95;
+  cycles(10_000);
+  for (int e = 0; e < ENDS; e++) expect_no_stripe_errors(e, "after power-up");
+  if (u_link_a.polarity_flips != 0 || u_link_b.polarity_flips != 0)
+    tb_error($sformatf(
+             "retry episodes on a clean link: a %0d, b %0d",
+             u_link_a.polarity_flips,
+             u_link_b.polarity_flips
+             ));
+  reset_core(0, 40);
+  wait_link_up(100_000, "core reset");
+  cycles(10_000);
+  drain(200_000);
+  expect_no_stripe_errors(0, "after a core reset of end a");
+  if (mlane_reset_checks == 0) tb_error("the multi-lane layer was never checked in reset");
+endtask
+
 task automatic run_link_test(output bit found);
   found = 1;
   case (test_name)
@@ -379,6 +412,11 @@ task automatic run_link_test(output bit found);
       test_rx_reset();
     end
     "reset_access": test_reset_access();
+    "clean_counters": begin
+      mlane_reset_check = 1;
+      power_up(20);
+      test_clean_counters();
+    end
     default: found = 0;
   endcase
 endtask
