@@ -15,6 +15,7 @@ module sdl_tb_apb_master #(
 
   int unsigned last_wait_cycles = 0;  // wait states of the last access
   logic [31:0] last_rdata = '0;
+  logic [2:0] pprot = '0;  // protection type driven with every transfer
 
   initial req = '0;
 
@@ -30,7 +31,7 @@ module sdl_tb_apb_master #(
     req.paddr <= address;
     req.pwdata <= write ? wdata : '0;
     req.pstrb <= write ? strobe : 4'h0;
-    req.pprot <= '0;
+    req.pprot <= pprot;
     @(posedge clk);
     req.penable <= 1'b1;
     forever begin

@@ -1066,6 +1066,129 @@ module sdl_tb_top #(
       .word_err(word_err_b)
   );
 
+  // CREDIT BOOST
+  // Turns the next FCT of one VC on lane 0 of one direction into an FCT of another VC with
+  // a chosen multiplier, and puts the matching CRC into its END, so that the receiving end
+  // gets credit that the sender never announced for that VC. The start word's parameters
+  // are decoded from tx_data a quarter cycle after the edge, in time for the cable, which
+  // takes the replacement at the next falling edge.
+  bit boost_armed[ENDS] = '{0, 0};
+  bit boost_done[ENDS] = '{0, 0};
+  int unsigned boost_from_vc[ENDS];
+  int unsigned boost_to_vc[ENDS];
+  int unsigned boost_multiplier[ENDS];
+  logic [15:0] boost_old_param[ENDS];
+  logic [15:0] boost_new_param[ENDS];
+  int unsigned boost_stage[ENDS] = '{0, 0};  // 0 watch, 1 start seen, 2 parameters, 3 END
+  sdl_tb_line_code boost_code[ENDS];
+
+  initial begin
+    boost_code[0] = new();
+    boost_code[1] = new();
+  end
+
+  task automatic arm_credit_boost(input int unsigned direction, input int unsigned from_vc,
+                                  input int unsigned to_vc, input int unsigned multiplier);
+    boost_from_vc[direction] = from_vc;
+    boost_to_vc[direction] = to_vc;
+    boost_multiplier[direction] = multiplier;
+    boost_stage[direction] = 0;
+    boost_done[direction] = 0;
+    cable_replace_type[direction][0] = CW_CHAR_SFCT;
+    cable_replace_requests[direction][0] = cable_replaced[direction][0] + 1;
+    boost_armed[direction] = 1;
+  endtask
+
+  function automatic void boost_step(input int unsigned d, input logic enabled,
+                                     input logic [19:0] data);
+    sdl_tb_char_t first;
+    sdl_tb_char_t second;
+    bit first_bad;
+    bit second_bad;
+    logic [15:0] param;
+    if (enabled !== 1'b1) begin
+      boost_code[d].lose_disparity();
+      return;
+    end
+    first  = boost_code[d].decode(data[9:0], first_bad);
+    second = boost_code[d].decode(data[19:10], second_bad);
+    if (!boost_armed[d]) return;
+    case (boost_stage[d])
+      0: begin
+        if (first.valid && first.k && first.value == K28_7 && second.valid && !second.k &&
+            second.value == CW_CHAR_SFCT)
+          boost_stage[d] = 1;
+      end
+      1: begin
+        // An FCT of another VC goes through unchanged, and the next SFCT is armed.
+        param = {second.value, first.value};
+        boost_old_param[d] = param;
+        if (32'(param[10:8]) == boost_from_vc[d]) begin
+          param[10:8] = 3'(boost_to_vc[d]);
+          param[15:11] = 5'(boost_multiplier[d]);
+          boost_stage[d] = 2;
+        end else begin
+          cable_replace_requests[d][0]++;
+          boost_stage[d] = 0;
+        end
+        boost_new_param[d] = param;
+        cable_replace_param[d][0] = param;
+      end
+      2: begin
+        cable_replace_type[d][0] = CW_CHAR_END;
+        cable_replace_param[d][0] = frame_crc_bits(16'hFFFF, 36'(boost_new_param[d]), 16);
+        cable_replace_requests[d][0]++;
+        boost_stage[d] = 3;
+      end
+      default: begin
+        if (cable_replaced[d][0] == cable_replace_requests[d][0]) begin
+          boost_armed[d] = 0;
+          boost_done[d] = 1;
+          cable_replace_type[d][0] = '0;
+        end
+      end
+    endcase
+  endfunction
+
+  always @(posedge clk_a) begin
+    #(CLOCK_PERIOD_PS * 0.25);
+    boost_step(0, tx_en_a[0], tx_data_a[0]);
+  end
+
+  always @(posedge clk_b) begin
+    #(CLOCK_PERIOD_PS * 0.25);
+    boost_step(1, tx_en_b[0], tx_data_b[0]);
+  end
+
+  // DATA FRAME STARTS
+  // New or resent SDF words per VC on each transmit stream, with the register block's
+  // cycle count of the last one.
+  longint unsigned sdf_count[ENDS][MAX_VCS];
+  longint unsigned sdf_cycle[ENDS][MAX_VCS];
+
+  initial begin
+    for (int e = 0; e < ENDS; e++) begin
+      for (int v = 0; v < MAX_VCS; v++) begin
+        sdf_count[e][v] = 0;
+        sdf_cycle[e][v] = 0;
+      end
+    end
+  end
+
+  function automatic void note_sdf(input int unsigned which, input logic [NL-1:0] valid,
+                                   input sdl_word_t [NL-1:0] words, input logic [NL-1:0] errors);
+    for (int l = 0; l < NL; l++) begin
+      if (valid[l] === 1'b1 && errors[l] !== 1'b1 && is_cw(words[l]) &&
+          cw_of(words[l].data) == CW_SDF) begin
+        sdf_count[which][words[l].data[26:24]]++;
+        sdf_cycle[which][words[l].data[26:24]] = mgmt_cycle[which];
+      end
+    end
+  endfunction
+
+  always @(posedge clk_a) note_sdf(0, word_valid_a, word_a, word_err_a);
+  always @(posedge clk_b) note_sdf(1, word_valid_b, word_b, word_err_b);
+
   // REGISTERS
   // Offsets and fields from the register map in the interface document.
   localparam logic [11:0] REG_CONFIG = 12'h000;

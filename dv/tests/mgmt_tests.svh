@@ -1156,6 +1156,478 @@ task automatic test_lane_control();
   end
 endtask
 
+// PPROT
+// Each protection type in turn drives every access of the register sweeps, and the block
+// must answer exactly as it does with zero.
+task automatic set_pprot(input logic [2:0] value);
+  u_apb_a.pprot = value;
+  u_apb_b.pprot = value;
+endtask
+
+task automatic test_pprot();
+  logic [31:0] value[ENDS];
+  clocks_running = 1;
+  cycles(5);
+  u_apb_a.pprot = 3'd7;
+  u_apb_b.pprot = 3'd5;
+  mgmt_check_waits = 0;
+  fork
+    u_apb_a.read(CONFIG, value[0]);
+    u_apb_b.read(LINK_STATUS, value[1]);
+    power_up(10);
+  join
+  mgmt_check_waits = 1;
+  if (value[0] !== reg_model[0].lookup(CONFIG).reset_value)
+    tb_error($sformatf("end a: CONFIG read in reset with PPROT 7 gave %08x", value[0]));
+  if (value[1] !== 32'h2)
+    tb_error($sformatf("end b: LINK_STATUS read in reset with PPROT 5 gave %08x", value[1]));
+  for (int e = 0; e < ENDS; e++) for (int l = 0; l < NL; l++) mgmt_write(e, lane_ctrl(l), 0);
+  cycles(1_200);
+
+  for (int p = 1; p < 8; p++) begin
+    set_pprot(3'(p));
+    fork
+      begin
+        check_model_values(0, $sformatf("PPROT %0d", p));
+        check_read_only(0);
+        check_read_write(0, 0);
+        check_unmapped(0);
+      end
+      begin
+        check_model_values(1, $sformatf("PPROT %0d", p));
+        check_read_only(1);
+        check_read_write(1, 0);
+        check_unmapped(1);
+      end
+    join
+  end
+
+  // lane control, W1C and counters through a live link
+  set_pprot(3'd6);
+  fork
+    for (int l = 0; l < NL; l++) mgmt_write(0, lane_ctrl(l), 1);
+    for (int l = 0; l < NL; l++) mgmt_write(1, lane_ctrl(l), 1);
+  join
+  wait_link_up(50_000, "lanes started with PPROT 6");
+  for (int e = 0; e < ENDS; e++) check_link_up(e);
+  cycles(500);
+  set_pprot(3'd3);
+  for (int e = 0; e < ENDS; e++) check_irq_source(e, IRQ_LINK_UP, "link-up, PPROT 3");
+  set_traffic(1, 128, 30, 80);
+  cycles(3_000);
+  drain(100_000);
+  set_pprot(3'd4);
+  check_link_counters();
+  set_pprot(3'd1);
+  fork
+    check_counter_clear(0);
+    check_counter_clear(1);
+  join
+  set_pprot(3'd0);
+endtask
+
+// CREDIT VIOLATION
+// End b's sink on VC1 never takes a beat, so end a fills b's RX buffer on VC1 and stops.
+// Then one FCT that b sends for VC0 reaches a as an FCT of VC1 with four units, and a
+// sends one more VC1 packet, which is exactly one frame beyond b's credit: 252 bytes are
+// 63 data words and an end word. The forged credit keeps a within the size of b's buffer,
+// which sdl_mac asserts for every far end.
+task automatic test_credit_violation();
+  localparam int unsigned VIOLATION_VC = 1;
+  localparam int unsigned DONOR_VC = 0;
+  localparam int unsigned FORGED_UNITS = 4;
+  localparam int unsigned PACKET_BYTES = 252;
+  localparam int unsigned PACKET_WORDS = 64;
+  int unsigned buffer_words = CFG.rx_vc_words;
+  int unsigned violating_packet = buffer_words / PACKET_WORDS + 1;
+  longint unsigned target;
+  int unsigned waited;
+
+  // the testbench's own credit invariant would flag what this test provokes
+  credit_check = 0;
+  source_enable[0][VIOLATION_VC] = 1;
+  source_min_bytes[0][VIOLATION_VC] = PACKET_BYTES;
+  source_max_bytes[0][VIOLATION_VC] = PACKET_BYTES;
+  source_gap[0][VIOLATION_VC] = 0;
+  source_tuser[0][VIOLATION_VC] = 0;
+  source_empty_last[0][VIOLATION_VC] = 0;
+  sink_ready[1][VIOLATION_VC] = 0;
+
+  // Other lanes are stopped so that the whole stream passes lane 0, where the rewrite is.
+  power_up(20);
+  for (int e = 0; e < ENDS; e++) for (int l = 1; l < NL; l++) mgmt_write(e, lane_ctrl(l), 0);
+  wait_link_up(50_000, "reset");
+  for (waited = 0; u_link_a.sent_words[VIOLATION_VC] < buffer_words && waited < 50_000; waited++)
+    cycles(1);
+  cycles(1_000);
+  if (u_link_a.sent_words[VIOLATION_VC] != buffer_words ||
+      u_link_b.credit_words[VIOLATION_VC] != buffer_words) begin
+    tb_error($sformatf(
+             "vc%0d: end a sent %0d words against %0d of credit, expected the %0d words of the RX buffer",
+             VIOLATION_VC,
+             u_link_a.sent_words[VIOLATION_VC],
+             u_link_b.credit_words[VIOLATION_VC],
+             buffer_words
+             ));
+  end
+  expect_register(0, vc_credit(VIOLATION_VC), 0, '1, "credit used up");
+  for (int v = 0; v < NV; v++) expect_register(1, credit_viol(v), 0, '1, "within credit so far");
+
+  // VC0 traffic makes b return VC0 credit, and the next such FCT is forged.
+  arm_credit_boost(1, DONOR_VC, VIOLATION_VC, FORGED_UNITS);
+  source_enable[0][DONOR_VC] = 1;
+  source_min_bytes[0][DONOR_VC] = 1;
+  source_max_bytes[0][DONOR_VC] = 200;
+  source_gap[0][DONOR_VC] = 30;
+  sink_ready[1][DONOR_VC] = 100;
+  for (waited = 0; !boost_done[1] && waited < 20_000; waited++) cycles(1);
+  if (!boost_done[1]) begin
+    tb_error("no FCT of vc0 to rewrite on lane 0 from end b");
+    return;
+  end
+  tb_note($sformatf(
+          "FCT p %04x from end b rewritten to %04x", boost_old_param[1], boost_new_param[1]));
+  target = buffer_words + FORGED_UNITS * FCT_UNIT_WORDS;
+  for (waited = 0; u_link_a.sent_words[VIOLATION_VC] < target && waited < 20_000; waited++)
+    cycles(1);
+  cycles(2_000);
+  if (u_link_a.sent_words[VIOLATION_VC] != target)
+    tb_error($sformatf(
+             "end a sent %0d words on vc%0d against the %0d words of credit it was given",
+             u_link_a.sent_words[VIOLATION_VC],
+             VIOLATION_VC,
+             target
+             ));
+
+  // flag and counter of that VC at the receiving end only
+  for (int v = 0; v < NV; v++) begin
+    expect_register(1, credit_viol(v), v == VIOLATION_VC ? 1 : 0, '1,
+                    "one frame beyond the credit");
+    expect_register(0, credit_viol(v), 0, '1, "end a received nothing beyond credit");
+  end
+  expect_register(1, IRQ_STATUS, 32'(1 << IRQ_CREDIT_VIOLATION), 32'(1 << IRQ_CREDIT_VIOLATION),
+                  "frame beyond credit received");
+  expect_register(0, IRQ_STATUS, 0, 32'(1 << IRQ_CREDIT_VIOLATION), "end a kept to its rule");
+  for (int e = 0; e < ENDS; e++) begin
+    expect_register(e, RETRY_RX, 0, '1, "a credit violation is no retry error");
+    expect_register(e, RETRY_TX, 0, '1, "a credit violation is no retry error");
+  end
+
+  // The packet that met the full buffer is cut with an errored end, and the rest follow.
+  foreach (u_score_ab.streams[VIOLATION_VC].expected[i]) begin
+    if (u_score_ab.streams[VIOLATION_VC].expected[i].id == violating_packet)
+      u_score_ab.streams[VIOLATION_VC].expected[i].loss_allowed = 1;
+  end
+  sink_ready[1][VIOLATION_VC] = 100;
+  cycles(6_000);
+  drain(100_000);
+  if (u_score_ab.streams[VIOLATION_VC].truncated_count != 1 ||
+      u_score_ab.streams[VIOLATION_VC].lost_count != 0) begin
+    tb_error($sformatf(
+             "vc%0d: %0d packets cut and %0d lost, expected packet #%0d cut with an errored end",
+             VIOLATION_VC,
+             u_score_ab.streams[VIOLATION_VC].truncated_count,
+             u_score_ab.streams[VIOLATION_VC].lost_count,
+             violating_packet
+             ));
+  end
+  expect_register(1, credit_viol(VIOLATION_VC), 1, '1, "credit back in step after the drain");
+  expect_register(1, credit_viol(DONOR_VC), 0, '1, "vc0 lost credit but broke no rule");
+  check_irq_source(1, IRQ_CREDIT_VIOLATION, "credit violation");
+  credit_check = 1;
+endtask
+
+// SAME-CYCLE REGISTER CASES
+// A loss of signal on lane 0 into end b is the event. The cable is cut at a core clock
+// edge of end b, so the event reaches the register block a fixed number of cycles later.
+// Each trial places one APB access at a chosen cycle after the cut and then lets the lane
+// rejoin. Offsets are counted in end b's cycles from the cut to the access phase.
+localparam int unsigned TRIAL_READ_COUNT = 0;
+localparam int unsigned TRIAL_CLEAR_COUNT = 1;
+localparam int unsigned TRIAL_READ_STATUS = 2;
+localparam int unsigned TRIAL_CLEAR_STATUS = 3;
+
+task automatic los_trial(input int unsigned kind, input int unsigned delay, output int offset,
+                         output logic [31:0] seen, output logic [31:0] count_after);
+  longint unsigned cut_cycle;
+  logic [31:0] unused;
+  @(posedge clk_b);
+  cable_connected[0][0] = 0;
+  cut_cycle = mgmt_cycle[1] + 1;
+  repeat (delay) @(posedge clk_b);
+  case (kind)
+    TRIAL_READ_COUNT: u_apb_b.read(lane_los(0), seen);
+    TRIAL_CLEAR_COUNT: u_apb_b.write(lane_los(0), 32'h0);
+    TRIAL_READ_STATUS: u_apb_b.read(IRQ_STATUS, seen);
+    default: u_apb_b.write(IRQ_STATUS, 32'(1 << IRQ_LANE_FAULT));
+  endcase
+  if (u_apb_b.last_wait_cycles != 0) tb_error("end b: access with wait states in a trial");
+  offset = int'(apb_access_cycle[1] - cut_cycle);
+  cycles(300);
+  cable_connected[0][0] = 1;
+  wait_full_link(30_000, "a loss-of-signal trial");
+  cycles(200);
+  if (kind == TRIAL_CLEAR_STATUS) mgmt_read(1, IRQ_STATUS, seen);
+  mgmt_read(1, lane_los(0), count_after);
+  if (kind == TRIAL_CLEAR_COUNT) seen = count_after;
+endtask
+
+// Sweeps reads over the cycles around the event. Returns the first access offset whose read
+// shows the event, which the read rule puts two cycles after the event's cycle.
+task automatic sweep_reads(input int unsigned kind, input int unsigned first_delay,
+                           output int first_seen);
+  logic [31:0] previous;
+  logic [31:0] seen;
+  logic [31:0] count_after;
+  int offset;
+  bit shown;
+  int unsigned shown_in_row = 0;
+  int first_offset = -1;
+  first_seen = -1;
+  for (int unsigned delay = first_delay; delay < first_delay + 40 && shown_in_row < 3; delay++) begin
+    if (kind == TRIAL_READ_COUNT) mgmt_read(1, lane_los(0), previous);
+    else mgmt_read(1, IRQ_STATUS, previous);
+    if (kind == TRIAL_READ_STATUS && !previous[IRQ_LANE_FAULT]) begin
+      tb_error("end b: LANE_FAULT clear before a status read trial");
+    end
+    if (kind == TRIAL_READ_STATUS) mgmt_write(1, IRQ_STATUS, 32'(1 << IRQ_LANE_FAULT));
+    if (kind == TRIAL_READ_STATUS) mgmt_read(1, IRQ_STATUS, previous);
+    los_trial(kind, delay, offset, seen, count_after);
+    if (first_offset < 0) first_offset = offset;
+    shown = kind == TRIAL_READ_COUNT ? seen != previous : seen[IRQ_LANE_FAULT];
+    if (kind == TRIAL_READ_COUNT && count_after != previous + 1)
+      tb_error($sformatf(
+               "end b: LANE_LOS(0) went from %0d to %0d in one loss of signal", previous, count_after
+               ));
+    tb_note($sformatf(
+            "%s read at access offset %0d: %08x, event %s",
+            kind == TRIAL_READ_COUNT ? "LANE_LOS(0)" : "IRQ_STATUS",
+            offset,
+            seen,
+            shown ? "shown" : "not shown"
+            ));
+    if (shown) begin
+      if (first_seen < 0) first_seen = offset;
+      shown_in_row++;
+    end else if (first_seen >= 0) begin
+      tb_error($sformatf("end b: event shown at offset %0d but not at %0d", first_seen, offset));
+    end
+  end
+  if (first_seen < 0) tb_error("end b: no read showed the loss of signal");
+  else if (first_seen == first_offset)
+    tb_error("end b: the sweep did not start early enough to see the read before the event");
+endtask
+
+// One trial whose access phase must land on a given offset, repeated with another delay
+// when the master's timing puts it elsewhere.
+task automatic trial_at(input int unsigned kind, input int target, output logic [31:0] seen);
+  int offset;
+  logic [31:0] count_after;
+  int unsigned delay = target > 2 ? target - 2 : 0;
+  for (int attempt = 0; attempt < 4; attempt++) begin
+    los_trial(kind, delay, offset, seen, count_after);
+    if (offset == target) return;
+    if (offset < target) delay += target - offset;
+    else if (delay >= offset - target) delay -= offset - target;
+    else break;
+  end
+  tb_error($sformatf("end b: could not place an access at offset %0d", target));
+endtask
+
+task automatic test_same_cycle();
+  int count_first;
+  int status_first;
+  logic [31:0] seen;
+  logic [31:0] previous;
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  for (int e = 0; e < ENDS; e++) check_link_up(e);
+  cycles(500);
+
+  // reads of the counter and of IRQ_STATUS against the event
+  sweep_reads(TRIAL_READ_COUNT, 0, count_first);
+  sweep_reads(TRIAL_READ_STATUS, count_first > 6 ? count_first - 6 : 0, status_first);
+  if (count_first < 0 || status_first < 0) return;
+  tb_note($sformatf(
+          "event in access offset %0d for LANE_LOS and %0d for LANE_FAULT, from the read rule",
+          count_first - 2,
+          status_first - 2
+          ));
+
+  // A clear in the event's cycle keeps the event, and a clear one cycle later removes it.
+  mgmt_read(1, lane_los(0), previous);
+  if (previous == 0) tb_error("end b: LANE_LOS(0) zero before the clear trials");
+  trial_at(TRIAL_CLEAR_COUNT, count_first - 2, seen);
+  expect_count(1, "LANE_LOS(0) cleared in the cycle of its event", seen, 1, 1,
+               "the event is kept");
+  trial_at(TRIAL_CLEAR_COUNT, count_first - 1, seen);
+  expect_count(1, "LANE_LOS(0) cleared one cycle after its event", seen, 0, 0,
+               "the event was counted before the clear");
+  trial_at(TRIAL_CLEAR_COUNT, count_first - 3, seen);
+  expect_count(1, "LANE_LOS(0) cleared one cycle before its event", seen, 1, 1,
+               "the event follows the clear");
+
+  // A write of one in the event's cycle leaves the bit set.
+  trial_at(TRIAL_CLEAR_STATUS, status_first - 2, seen);
+  if (!seen[IRQ_LANE_FAULT])
+    tb_error("end b: LANE_FAULT cleared by a write of one in the cycle of its event");
+  trial_at(TRIAL_CLEAR_STATUS, status_first - 1, seen);
+  if (seen[IRQ_LANE_FAULT])
+    tb_error("end b: LANE_FAULT still set after a write of one in the cycle after its event");
+  trial_at(TRIAL_CLEAR_STATUS, status_first - 3, seen);
+  if (!seen[IRQ_LANE_FAULT])
+    tb_error("end b: LANE_FAULT clear after a write of one in the cycle before its event");
+  set_traffic(1, 128, 30, 80);
+  cycles(2_000);
+  drain(100_000);
+endtask
+
+// SLOT MASK WRITE AROUND A SLOT CHANGE
+// Only VC1 of end a has data, and every slot allows it. The entry of the next slot is
+// rewritten to VC0 alone at a sweep of offsets around the slot_tick that moves into that
+// slot. Once the new entry is in force VC1 may finish a frame but start none, so no SDF of
+// VC1 may appear on the wire from a margin after the later of the slot change and the
+// third cycle after the write. The margin covers the way from the grant to the lane
+// monitor, so a mask that takes force a few cycles late is not caught here.
+task automatic test_slot_mask_write();
+  localparam int unsigned SLOT_VC = 1;
+  localparam int unsigned OTHER_VC = 0;
+  localparam int unsigned LEAD = 12;
+  localparam int unsigned SLOT_HOLD = 1_500;
+  localparam int unsigned WIRE_MARGIN = 48;
+  logic [31:0] value;
+  int unsigned next_slot;
+  longint unsigned tick_cycle;
+  longint unsigned in_force;
+  longint unsigned count_before;
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  mgmt_write(0, SLOT_CTRL, 1);
+  for (int s = 0; s < SLOTS; s++) mgmt_write(0, slot_mask(s), 32'(1 << SLOT_VC));
+  source_enable[0][SLOT_VC] = 1;
+  source_min_bytes[0][SLOT_VC] = 256;
+  source_max_bytes[0][SLOT_VC] = 1024;
+  source_gap[0][SLOT_VC] = 0;
+  source_tuser[0][SLOT_VC] = 0;
+  source_empty_last[0][SLOT_VC] = 0;
+  sink_ready[1][SLOT_VC] = 100;
+  cycles(2_000);
+
+  for (int offset = -6; offset <= 6; offset++) begin
+    mgmt_read(0, SLOT_STATUS, value);
+    next_slot = (value[5:0] + 1) % SLOTS;
+    count_before = sdf_count[0][SLOT_VC];
+    cycles(400);
+    if (sdf_count[0][SLOT_VC] == count_before)
+      tb_error($sformatf("vc%0d started no frame in slot %0d, which allows it", SLOT_VC, value[5:0]));
+
+    fork
+      begin
+        repeat (LEAD) @(posedge clk_a);
+        slot_tick_a <= 1'b1;
+        tick_cycle = mgmt_cycle[0] + 1;
+        @(posedge clk_a);
+        slot_tick_a <= 1'b0;
+      end
+      begin
+        repeat (LEAD + offset - 1) @(posedge clk_a);
+        u_apb_a.write(slot_mask(next_slot), 32'(1 << OTHER_VC));
+      end
+    join
+    if (int'(apb_access_cycle[0] - tick_cycle) != offset)
+      tb_error($sformatf(
+               "slot mask write at offset %0d from the tick, meant for %0d",
+               int'(apb_access_cycle[0] - tick_cycle),
+               offset
+               ));
+    in_force = apb_access_cycle[0] + 3 > tick_cycle ? apb_access_cycle[0] + 3 : tick_cycle;
+    in_force += WIRE_MARGIN;
+    while (mgmt_cycle[0] < tick_cycle + SLOT_HOLD) begin
+      @(posedge clk_a);
+      if (sdf_count[0][SLOT_VC] != count_before && sdf_cycle[0][SLOT_VC] > in_force) begin
+        tb_error($sformatf(
+                 "vc%0d started a frame %0d cycles after the tick into slot %0d, whose new mask leaves it out (write at offset %0d)",
+                 SLOT_VC,
+                 sdf_cycle[0][SLOT_VC] - tick_cycle,
+                 next_slot,
+                 offset
+                 ));
+        break;
+      end
+      count_before = sdf_count[0][SLOT_VC];
+    end
+    mgmt_read(0, SLOT_STATUS, value);
+    if (value[5:0] != next_slot)
+      tb_error($sformatf("SLOT_STATUS %0d after the tick, expected %0d", value[5:0], next_slot));
+    pulse_slot_tick(0, 1);
+    mgmt_write(0, slot_mask(next_slot), 32'(1 << SLOT_VC));
+  end
+  for (int s = 0; s < SLOTS; s++) mgmt_write(0, slot_mask(s), 32'((1 << NV) - 1));
+  mgmt_write(0, SLOT_CTRL, 0);
+  drain(100_000);
+endtask
+
+// FRAME COUNTERS
+// FRAMES_OK and FRAMES_RESENT exactly against the wire, in traffic with broadcasts. Each
+// episode flips one bit from a to b and then cuts one lane from b to a, so that end a
+// drops that lane from its transmit mask at some point of its resend.
+task automatic test_frame_counts(input int unsigned episodes);
+  sdl_tb_rand rng = new(seed, 32'hF0C0);
+  int unsigned flip_lane;
+  int unsigned cut_lane;
+  logic [31:0] frames_ok[ENDS];
+  logic [31:0] frames_resent[ENDS];
+  wire_counts_t counts[ENDS];
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  fork
+    mgmt_write(0, BUCKET, {4'd0, 12'd16, 8'd31, 4'd0, 4'd4});
+    mgmt_write(1, BUCKET, {4'd0, 12'd16, 8'd31, 4'd0, 4'd4});
+  join
+  set_traffic(1, 64, 10, 90);
+  for (int e = 0; e < ENDS; e++) begin
+    bc_enable[e] = 1;
+    bc_gap[e] = 40;
+    bc_ready[e] = 90;
+  end
+  cycles(2_000);
+  for (int k = 0; k < episodes; k++) begin
+    flip_lane = rng.below(NL);
+    cable_flip_requests[0][flip_lane]++;
+    if (NL > 1) begin
+      cycles(rng.range(40, 240));
+      cut_lane = rng.below(NL);
+      cable_connected[1][cut_lane] = 0;
+      cycles(400);
+      cable_connected[1][cut_lane] = 1;
+      wait_full_link(50_000, "a cut lane");
+    end
+    cycles(rng.range(1_000, 2_000));
+  end
+  drain(200_000);
+  for (int e = 0; e < ENDS; e++) begin
+    mgmt_read(e, FRAMES_OK, frames_ok[e]);
+    mgmt_read(e, FRAMES_RESENT, frames_resent[e]);
+    counts[e] = wire_counts(e);
+  end
+  for (int r = 0; r < ENDS; r++) begin
+    int unsigned x = 1 - r;
+    tb_note($sformatf(
+            "%s: FRAMES_OK %0d, far new frames %0d (%0d broadcasts), FRAMES_RESENT %0d, own D resends %0d",
+            end_name(r),
+            frames_ok[r],
+            counts[x].new_frames,
+            counts[x].new_broadcasts,
+            frames_resent[r],
+            counts[r].resent
+            ));
+    expect_count(r, "FRAMES_OK", frames_ok[r], counts[x].new_frames, counts[x].new_frames,
+                 "data, FCT and broadcast frames sent for the first time on the far stream");
+    expect_count(r, "FRAMES_RESENT", frames_resent[r], counts[r].resent, counts[r].resent,
+                 "data and FCT frames sent again on our own stream");
+  end
+endtask
+
 task automatic run_mgmt_test(output bit found);
   found = 1;
   case (test_name)
@@ -1167,6 +1639,11 @@ task automatic run_mgmt_test(output bit found);
     "reset_lanes": test_reset_lanes();
     "bucket": test_bucket();
     "lane_control": test_lane_control();
+    "pprot": test_pprot();
+    "credit_violation": test_credit_violation();
+    "same_cycle": test_same_cycle();
+    "slot_mask_write": test_slot_mask_write();
+    "frame_counts": test_frame_counts(12);
     default: found = 0;
   endcase
 endtask
