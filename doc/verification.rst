@@ -539,7 +539,7 @@ Registers, counters, interrupts and resets
 
 These tests drive the APB port of each codec and compare what the registers show with a
 register model and with the monitors on the line. They are in ``dv/tests/mgmt_tests.svh``
-and run in both builds.
+and run in both builds unless the table names one.
 
 Register model
 ~~~~~~~~~~~~~~
@@ -553,8 +553,22 @@ the register tables alone. The offsets, field masks and state values of
 ``sw/sdl_lnk_regs.h`` agree with it.
 
 The APB master (``dv/tb/sdl_tb_apb_master.sv``) takes a byte strobe on writes and records
-the wait states of each access. Outside reset every access of these tests must complete in
+the wait states of each access. A test can set the ``PPROT`` value that it drives with
+every transfer (zero otherwise). Outside reset every access of these tests must complete in
 its first access cycle.
+
+Forged credit and frame starts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``credit_violation`` test needs a far end that breaks the credit rule. A block in
+``dv/tb/sdl_tb_top.sv`` watches ``tx_data`` of lane 0 in one direction with its own 8b/10b
+decoder, a quarter cycle after each edge, and uses the cable's rewrite controls on the next
+SFCT of a chosen VC. Its parameters become those of another VC with a chosen multiplier,
+and the END that follows gets the CRC-16 of the new parameters, so the receiving end takes
+the forged FCT as a good frame. The wire monitor still sees the FCT as it was sent.
+
+The same block counts the SDF words of each VC on each transmit stream, with the cycle of
+the latest one, for the slot mask test.
 
 Wire counts
 ~~~~~~~~~~~
@@ -685,9 +699,71 @@ Tests
        both ends; link back without a peer reset, LINK_UP set, every lane Active with
        FAR_ACTIVE and FAR_DLL_FRESH clear
 
+   * - ``pprot``
+     - the sweeps of ``registers`` (read-only, read-write with strobes, unmapped and
+       unaligned addresses) with each ``PPROT`` value from 1 to 7, a read in reset, then
+       the lanes started, a LINK_UP clear and light traffic, all with ``PPROT`` nonzero
+     - every result as in ``registers``: the same read data and register values, PSLVERR
+       exactly on unmapped and unaligned addresses, no wait state, the counters against
+       the wire and cleared by writes
+   * - ``credit_violation``
+     - lanes 1 to 3 stopped in the large build; end b's sink on VC1 never ready, end a
+       sends VC1 packets of 252 bytes (64 words, one frame each) until b's RX buffer is
+       full; then one FCT of VC0 from b is forged into 4 units of VC1, so end a sends one
+       frame beyond b's credit; then b's sink is released
+     - end a sends exactly up to the forged credit and VC_CREDIT(1) reads 0; at end b
+       CREDIT_VIOL(1) is 1 and every other CREDIT_VIOL is 0, CREDIT_VIOLATION is set and
+       drives ``irq`` when enabled; end a has neither; no retry at either end; the packet
+       that met the full buffer is delivered cut, as a prefix with ``tuser`` set, and
+       every other packet intact; after the drain CREDIT_VIOL(1) is still 1
+   * - ``same_cycle``
+     - small build; lane 0 from a to b is cut at an edge of b's clock and reconnected,
+       and one APB access per cut is placed at a chosen cycle from the cut: reads of
+       LANE_LOS(0) and of IRQ_STATUS swept across the event, then clears of LANE_LOS(0)
+       and writes of one to LANE_FAULT at the event's cycle and one cycle each side
+     - each cut adds exactly one to LANE_LOS(0); the reads switch once from old to new,
+       which by the read rule places the event's cycle two cycles before the first access
+       phase that shows it; a clear in that cycle leaves 1, one cycle later 0 and one
+       cycle earlier 1; a write of one in that cycle leaves LANE_FAULT set, one cycle
+       later clears it, one cycle earlier leaves it set
+   * - ``slot_mask_write``
+     - small build, external slot source, VC1 of end a saturated and allowed in every
+       slot; the entry of the next slot is written to VC0 alone with the write's access
+       phase from 6 cycles before to 6 cycles after the ``slot_tick`` rising edge, and the
+       slot is held for 1,500 cycles
+     - VC1 starts frames in the slot before; no SDF of VC1 in the new slot later than 48
+       cycles after the later of the tick and the third cycle after the write;
+       SLOT_STATUS moves by one
+   * - ``frame_counts``
+     - large build, traffic and broadcasts both ways (packets up to 64 bytes, so many
+       data frames end in the same two-word beat as a broadcast); 12 episodes of one flip
+       from a to b followed 40 to 240 cycles later by a 400-cycle cut of one lane from b
+       to a, so that end a drops a lane from its transmit mask during its resend
+     - at each end FRAMES_OK equals the data, FCT and broadcast frames sent for the first
+       time on the far stream, and FRAMES_RESENT equals the data and FCT frames sent
+       again on its own stream
+
 Each check was made to fail once with a deliberately wrong expectation in a scratch copy
 of the tests. The exception is the check that no FRAMES_LOST interrupt follows a peer
 reset that flushed nothing, because every peer reset in these tests flushes frames.
+
+We read the same-cycle rules of :doc:`registers` as follows, where the documents leave
+room:
+
+- The event's cycle is not visible at the ports, so ``same_cycle`` finds it from the
+  read rule and then checks the clear and write-of-one rules against it. A design whose
+  read and clear rules were both off by the same cycle would pass.
+- LANE_LOS and LANE_FAULT are taken to come from one event pulse, and the test finds the
+  cycle of each separately.
+- CREDIT_VIOL counts "received data frames on VC v that broke the credit rule", while
+  :doc:`vcb` reports a credit violation once per packet cut or dropped. The test makes
+  the violating words one frame and one packet, so both readings give 1. A frame that
+  carries several packets beyond the credit is left open by the documents.
+- A far end that announces more credit than the build's receive buffer trips the
+  ``sdl_mac`` assertion on the credit bound (see :doc:`mac`, "Assertions"), so the test
+  forges credit only up to the buffer size.
+- ``slot_mask_write`` allows 48 cycles from the mask taking force to the SDF on the
+  lane monitor, so a mask that takes force a few cycles late passes.
 
 The list also runs ``registers`` with ``+verilator+rand+reset+2``, so that every register
 without a reset starts from a random value.
@@ -695,13 +771,12 @@ without a reset starts from a random value.
 Not covered
 ~~~~~~~~~~~
 
-- CREDIT_VIOLATION and the CREDIT_VIOL counters, because a codec never breaks the credit
-  rule and the testbench has no misbehaving far end.
-- Counter saturation at ``0xFFFFFFFF``, and an event meeting a clearing write or a write
-  of one to IRQ_STATUS in the same cycle.
-- ``PPROT``, which the register block does not check.
-- The write of a slot mask to the current slot and its effect on grants, which belong to
-  the scheduler tests.
+- Counter saturation at ``0xFFFFFFFF``. The counters are 32 bits wide and cannot be
+  written, and the documents give no way to preset them, so saturation cannot be reached
+  in simulation.
+- A write to BW_LIMIT in the cycle of a bandwidth credit update. The rule is stated at
+  the ``frame_done`` input of ``sdl_mac``, which the ports do not show to the cycle.
+- The same-cycle rules for events other than a loss of signal.
 - An AXI4-Stream transfer in the first cycle after a receive reset is not checked on its
   own. Receive resets do not touch the ports, and the scoreboard checks the traffic.
 

@@ -79,7 +79,7 @@ for id in "$@"; do
       echo "use sat"
       echo "depth 1"
     } > "$work/equiv.eqy"
-    if (cd "$work" && timeout "$time_limit" eqy -f equiv.eqy > equiv.log 2>&1) &&
+    if (cd "$work" && timeout "$time_limit" eqy -j "${EQY_JOBS:-1}" -f equiv.eqy > equiv.log 2>&1) &&
       grep -q "DONE (PASS" "$work/equiv/logfile.txt" 2> /dev/null; then
       echo "$id $build: EQUIVALENT (eqy)"
     else
