@@ -743,9 +743,12 @@ Tests
        time on the far stream, and FRAMES_RESENT equals the data and FCT frames sent
        again on its own stream
 
-Each check was made to fail once with a deliberately wrong expectation in a scratch copy
-of the tests. The exception is the check that no FRAMES_LOST interrupt follows a peer
-reset that flushed nothing, because every peer reset in these tests flushes frames.
+Each check of the tests up to ``lane_control`` was made to fail once with a deliberately
+wrong expectation in a scratch copy of the tests. The exception is the check that no
+FRAMES_LOST interrupt follows a peer reset that flushed nothing, because every peer reset
+in these tests flushes frames. The checks of ``pprot``, ``credit_violation``,
+``same_cycle``, ``slot_mask_write`` and ``frame_counts`` have not been made to fail that
+way yet, because the scratch build did not finish.
 
 We read the same-cycle rules of :doc:`registers` as follows, where the documents leave
 room:

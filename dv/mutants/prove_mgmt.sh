@@ -65,7 +65,7 @@ for id in "$@"; do
     "$dir/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/$file"
 
   # PROVE
-  for build in small large; do
+  for build in ${PROVE_BUILDS:-small large}; do
     work="$dir/$build"
     mkdir -p "$work"
     {
