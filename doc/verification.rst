@@ -707,7 +707,8 @@ Tests
        exactly on unmapped and unaligned addresses, no wait state, the counters against
        the wire and cleared by writes
    * - ``credit_violation``
-     - lanes 1 to 3 stopped in the large build; end b's sink on VC1 never ready, end a
+     - small build (in the large build the test stops lanes 1 to 3, but it is not in
+       that list yet); end b's sink on VC1 never ready, end a
        sends VC1 packets of 252 bytes (64 words, one frame each) until b's RX buffer is
        full; then one FCT of VC0 from b is forged into 4 units of VC1, so end a sends one
        frame beyond b's credit; then b's sink is released
@@ -748,7 +749,11 @@ wrong expectation in a scratch copy of the tests. The exception is the check tha
 FRAMES_LOST interrupt follows a peer reset that flushed nothing, because every peer reset
 in these tests flushes frames. The checks of ``pprot``, ``credit_violation``,
 ``same_cycle``, ``slot_mask_write`` and ``frame_counts`` have not been made to fail that
-way yet, because the scratch build did not finish.
+way yet, because the scratch build did not finish. The slot mask check did fail on the
+deliberate fault m27 of the mutant table, which drops every slot table write.
+
+``frame_counts`` is in the large list and, not yet having been run, also in its
+known-failure list.
 
 We read the same-cycle rules of :doc:`registers` as follows, where the documents leave
 room:
