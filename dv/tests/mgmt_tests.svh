@@ -1384,7 +1384,9 @@ task automatic sweep_reads(input int unsigned kind, input int unsigned first_del
   int unsigned shown_in_row = 0;
   int first_offset = -1;
   first_seen = -1;
-  for (int unsigned delay = first_delay; delay < first_delay + 40 && shown_in_row < 3; delay++) begin
+  for (
+      int unsigned delay = first_delay; delay < first_delay + 40 && shown_in_row < 3; delay++
+  ) begin
     if (kind == TRIAL_READ_COUNT) mgmt_read(1, lane_los(0), previous);
     else mgmt_read(1, IRQ_STATUS, previous);
     if (kind == TRIAL_READ_STATUS && !previous[IRQ_LANE_FAULT]) begin
@@ -1396,9 +1398,9 @@ task automatic sweep_reads(input int unsigned kind, input int unsigned first_del
     if (first_offset < 0) first_offset = offset;
     shown = kind == TRIAL_READ_COUNT ? seen != previous : seen[IRQ_LANE_FAULT];
     if (kind == TRIAL_READ_COUNT && count_after != previous + 1)
-      tb_error($sformatf(
-               "end b: LANE_LOS(0) went from %0d to %0d in one loss of signal", previous, count_after
-               ));
+      tb_error(
+          $sformatf(
+          "end b: LANE_LOS(0) went from %0d to %0d in one loss of signal", previous, count_after));
     tb_note($sformatf(
             "%s read at access offset %0d: %08x, event %s",
             kind == TRIAL_READ_COUNT ? "LANE_LOS(0)" : "IRQ_STATUS",
@@ -1458,8 +1460,7 @@ task automatic test_same_cycle();
   mgmt_read(1, lane_los(0), previous);
   if (previous == 0) tb_error("end b: LANE_LOS(0) zero before the clear trials");
   trial_at(TRIAL_CLEAR_COUNT, count_first - 2, seen);
-  expect_count(1, "LANE_LOS(0) cleared in the cycle of its event", seen, 1, 1,
-               "the event is kept");
+  expect_count(1, "LANE_LOS(0) cleared in the cycle of its event", seen, 1, 1, "the event is kept");
   trial_at(TRIAL_CLEAR_COUNT, count_first - 1, seen);
   expect_count(1, "LANE_LOS(0) cleared one cycle after its event", seen, 0, 0,
                "the event was counted before the clear");
@@ -1519,7 +1520,8 @@ task automatic test_slot_mask_write();
     count_before = sdf_count[0][SLOT_VC];
     cycles(400);
     if (sdf_count[0][SLOT_VC] == count_before)
-      tb_error($sformatf("vc%0d started no frame in slot %0d, which allows it", SLOT_VC, value[5:0]));
+      tb_error($sformatf("vc%0d started no frame in slot %0d, which allows it", SLOT_VC, value[5:0]
+               ));
 
     fork
       begin
@@ -1614,7 +1616,9 @@ task automatic test_frame_counts(input int unsigned episodes);
     int unsigned x = 1 - r;
     tb_note($sformatf(
             "%s: FRAMES_OK %0d, far new frames %0d (%0d broadcasts), FRAMES_RESENT %0d, own D resends %0d",
-            end_name(r),
+            end_name(
+                r
+            ),
             frames_ok[r],
             counts[x].new_frames,
             counts[x].new_broadcasts,
