@@ -36,9 +36,33 @@ Not yet tested
 - The ``sdl_mac`` unit testbench's cycle model was written with the RTL at hand, so it is
   not an independent model in the sense of the verification plan. The top-level arbiter
   model is independent.
-- CREDIT_VIOLATION and its counters (no testbench far end breaks the credit rule),
-  counter saturation, the same-cycle register cases of :doc:`registers`, and PPROT.
-- Coverage is not set up.
+- Counter saturation cannot be reached in simulation, because the counters are 32 bits
+  wide and read-only and nothing presets them. ``sdl_mgmt_counter`` saturating is the one
+  uncovered line of ``sdl_mgmt``.
+- The same-cycle register rules are tested with loss-of-signal events only
+  (``same_cycle``). The BW_LIMIT rule is stated at the internal ``frame_done`` input,
+  which the ports do not show to the cycle, so it is not tested.
+- The new management checks (``pprot``, ``credit_violation``, ``same_cycle``,
+  ``slot_mask_write``) have not been made to fail once on a wrong expectation, apart from
+  the slot mask check, which killed mutant m27.
+- ``frame_counts`` (large build, exact FRAMES_OK and FRAMES_RESENT against the wire) had
+  not run when it was added, so it stands in the known-failure list of the large build.
+- ``make coverage`` is not part of CI, because its instrumented builds cost about twice
+  the plain ones and CI is already over its aim. Its one measurement (lines 99.2 %,
+  branches 98.9 % of ``rtl/``) ran the suites by hand, before the ppm, management and
+  mutant-row tests were added. The cover points ``lost_nack`` and ``r2_4_lane_rejoin`` were
+  rewritten after that run and have not been measured since, and
+  ``r2_1_outage_after_fresh_link`` was not measured in its present form.
+- Lines and branches reachable but never reached (``make coverage``): the initialization
+  timer of ``sdl_lane_fsm`` at its maximum, deskew FIFO overflow and the group timer limit
+  of ``sdl_mlane_rx`` (skew beyond 8 words), a CC column due while an ALIGN column holds it
+  back in ``sdl_mlane_tx``, a control word with a good comma and an unknown type character
+  in ``sdl_rrx_ident``, the END of an other-polarity frame outside an episode in
+  ``sdl_rrx_seq``, and a receive buffer overflow in ``sdl_vcb_fct`` and ``sdl_vcb_rx``
+  outside ``credit_violation``.
+- Verilator 5.052 does not count an ``if`` arm that ends in ``return`` inside a function,
+  so three such ranges are excluded from the coverage figures
+  (``dv/coverage/exclusions.tsv``).
 - The formal proof of the data retry buffer (``retry``, ``make formal``) is bounded to 16
   cycles, because the sequence width and the 64 descriptors are fixed in the package, and
   its frame builder is a model of the documented rules, not ``sdl_rtx_frame``.
@@ -50,8 +74,14 @@ Not yet tested
   block would drop out of the proofs unnoticed.
 - ``make test`` simulates the behavioural RAM models only. The RAM wrappers as synthesis
   maps them are checked by ``make synth-ram-check``, which is not part of CI.
-- Mutants of ``sdl_mlane``, ``sdl_vcb`` and ``sdl_mgmt`` are in the table but not yet
-  part of CI (``make mutants`` runs every row).
+- The mutant rows of ``sdl_mgmt`` are not part of CI. m27 is killed by
+  ``slot_mask_write`` and m29 and m30 are shown equivalent by eqy with
+  ``dv/mutants/prove_mgmt.sh`` (about 37 minutes per proof on a loaded machine). m28
+  survives every test: it changes ``prdata`` only outside an APB transfer, where neither
+  APB4 nor :doc:`registers` defines it, so no test written from the documents can catch
+  it, eqy cannot show it equivalent at the ports, and both waivers are used. A rule for
+  ``prdata`` between transfers in :doc:`registers`, or a third waiver, is the architect's
+  decision.
 
 Weaknesses found by reasoning or by unit harnesses
 --------------------------------------------------

@@ -50,12 +50,13 @@ The test command, which `.ci/run` calls, is
 | `make test` | the unit testbenches of `sdl_lane`, the multi-lane receiver, the data link layer (`sdl_rtx` and `sdl_rrx` back to back) and `sdl_mac`, and the top-level tests of two codecs back to back, each in the small and the large build where it applies |
 | `make synth-ram-check` | the RAM wrappers as synthesis maps them, on models of the memory macros |
 | `make formal` | SymbiYosys proofs of the deskew FIFO, the elastic buffer (one clock and two free clocks) and the MAC credit rule, a bounded proof (16 cycles) of the data retry buffer, and their simulation twins in Verilator |
-| `make mutants-ci` | the mutants of `sdl_lane`, `sdl_rtx`, `sdl_rrx` and `sdl_mac` from `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its test (`make mutants` runs every row) |
+| `make mutants-ci` | the mutants of `sdl_lane`, `sdl_mlane`, `sdl_rtx`, `sdl_rrx`, `sdl_vcb` and `sdl_mac` from `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of `rtl/` against its test (`make mutants` runs every row, `sdl_mgmt` too) |
+| `make coverage` | every `make test` list on testbenches built with line and user coverage, reported for `rtl/` per unit against 90 % of lines and branches, with the cover points of the test plan (not part of CI) |
 | `make synth`, `make synth-units`, `make synth-sdc-check` | synthesis and timing for ASAP7, cells per unit, and the one SDC loaded on every unit (not part of CI) |
 | `make pnr` | one unit (`PNR_BLOCK`, `sdl_lane` by default) through the stock layout flow to routed nets, with setup and hold at both corners (not part of CI) |
 | `make model` | the Murphi models of the retry protocol (needs the `rumur` package, not part of CI) |
 
-Tools used: Verilator 5.052, slang, Yosys with the slang front end, eqy, SymbiYosys with Yices, Python 3, the
+Tools used: Verilator 5.052 (with ccache for the mutant builds), slang, Yosys with the slang front end, eqy, SymbiYosys with Yices, Python 3, the
 OpenROAD flow scripts for `make synth`, and rumur for `make model`.
 
 ## Measured results
