@@ -45,8 +45,10 @@ Not yet tested
 - The new management checks (``pprot``, ``credit_violation``, ``same_cycle``,
   ``slot_mask_write``) have not been made to fail once on a wrong expectation, apart from
   the slot mask check, which killed mutant m27.
-- ``frame_counts`` (large build, exact FRAMES_OK and FRAMES_RESENT against the wire) had
-  not run when it was added, so it stands in the known-failure list of the large build.
+- ``frame_counts`` (large build, exact FRAMES_OK and FRAMES_RESENT against the wire)
+  fails and stands in the known-failure list of the large build. FRAMES_RESENT reads 207
+  at end a against 197 data and FCT frames sent again on the wire (seed 63), which is the
+  overcount listed for ``sdl_mgmt`` below.
 - ``make coverage`` is not part of CI, because its instrumented builds cost about twice
   the plain ones and CI is already over its aim. Its one measurement (lines 99.2 %,
   branches 98.9 % of ``rtl/``) ran the suites by hand, before the ppm, management and
