@@ -47,8 +47,8 @@ Not yet tested
   the slot mask check, which killed mutant m27.
 - ``frame_counts`` (large build, exact FRAMES_OK and FRAMES_RESENT against the wire)
   fails and stands in the known-failure list of the large build. FRAMES_RESENT reads 207
-  at end a against 197 data and FCT frames sent again on the wire (seed 63), which is the
-  overcount listed for ``sdl_mgmt`` below.
+  at end a against 197 data and FCT frames sent again on the wire (seed 63). We take it to
+  be the overcount listed for ``sdl_mgmt`` below, but it was not traced frame by frame.
 - ``make coverage`` is not part of CI, because its instrumented builds cost about twice
   the plain ones and CI is already over its aim. Its one measurement (lines 99.2 %,
   branches 98.9 % of ``rtl/``) ran the suites by hand, before the ppm, management and
