@@ -76,13 +76,14 @@ The targets are the requirements' figures, measured in the large build by `make 
 
 | Figure | Large build | Small build | Measured by |
 |---|---|---|---|
-| Standard cells after synthesis | 215,044 | 51,827 | `make synth` |
+| Standard cells after synthesis | 215,325 | 52,169 | `make synth` |
 | Memory macros | 97 | 23 | `make synth` |
-| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1595 ps | +1888 ps | `make synth` |
-| Worst setup slack on `rx_clk`, same conditions | +2002 ps | +2109 ps | `make synth` |
+| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1472 ps | +1888 ps | `make synth` |
+| Worst setup slack on `rx_clk`, same conditions | +2008 ps | +2146 ps | `make synth` |
 | Layout of `sdl_lane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 5,497 of 5,497, 0, +1839 / +2242 ps, +4.0 / +17.5 ps | | `make pnr` |
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
-`sdl_rrx` input, measured in the same run. The synthesis figures were taken from commit 801aedb (see
+`sdl_rrx` input, measured in the same run. The synthesis figures were taken from commit 4d92eb9 and the `sdl_lane` layout from
+801aedb, whose `sdl_lane` files are unchanged since (see
 `doc/implementation.rst`). `doc/known_issues.rst` lists the
 failing tests and what is not yet built or tested.
