@@ -24,6 +24,12 @@ are in the README and in :doc:`verification`.
   no negative setup or hold slack at either corner). The other blocks of the layout plan
   are not run, and the reduced one-VC ``sdl_vcb`` needs a configuration override that
   ``syn/config.mk`` does not pass yet. The gate-level check from X in Icarus is not set up.
+- CI (``.ci/run``) took 45 minutes on 8 cores, with a synthesis run beside it, against
+  the half-hour aim of the requirements. On a machine with 2 cores it will take well over
+  an hour. Most of the time goes into building the top-level testbenches and the mutant
+  copies, and into the large build's share tests of 10,000 frames. ``lane_ppm`` in the
+  large build takes about 83 s, over the 60 s aim for one test, because two CC words per
+  cable at 80 ppm need 87,500 cycles of traffic.
 
 Not yet tested
 --------------
