@@ -24,6 +24,11 @@ are in the README and in :doc:`verification`.
   no negative setup or hold slack at either corner). The other blocks of the layout plan
   are not run, and the reduced one-VC ``sdl_vcb`` needs a configuration override that
   ``syn/config.mk`` does not pass yet. The gate-level check from X in Icarus is not set up.
+- ``make pnr PNR_BLOCK=sdl_rtx`` (RTL of ``ca18a44``) routed every net with no router
+  violation after four iterations, but the flow's final report stopped on the power grid
+  check, because the VDD pins of a data retry buffer macro are not connected to the grid.
+  No slack was reported. Blocks with memory macros need power straps over the macros in
+  the flow configuration before they can pass ``make pnr``.
 - CI (``.ci/run``) took 45 minutes on 8 cores, with a synthesis run beside it, against
   the half-hour aim of the requirements. On a machine with 2 cores it will take well over
   an hour. Most of the time goes into building the top-level testbenches and the mutant
