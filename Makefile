@@ -19,7 +19,8 @@ TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-initial unique --x-assign unique -O2 -fno-gate -j $(JOBS) \
             -CFLAGS -O1 -CFLAGS -fno-var-tracking-assignments
 
-.PHONY: all lint lint-table elab test tbs test-top test-large test-lane test-dll test-mac mutants mutants-ci model clean
+.PHONY: all lint lint-table elab test tbs test-top test-large test-lane test-dll test-mac regress mutants mutants-ci \
+        model clean
 
 all: lint elab test
 
@@ -55,83 +56,114 @@ elab:
 	done
 
 # TESTS
+# Every testbench is built once with line and user coverage, and each test leaves its own
+# data file under $(COV_DIR)/data, so make coverage reports on the runs of make test.
+COV_DIR   ?= $(BUILD)/coverage
+COV_FLAGS := --coverage-line --coverage-user
+TB_BUILD_FLAGS := $(TB_FLAGS) $(COV_FLAGS)
+RUN_TESTS := bash dv/run_tests.sh
+
 test: test-lane test-dll test-mac test-top test-large
 
-# the testbench binaries, which can be built in parallel with make -j5 tbs
-tbs: $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_large/Vsdl_tb_top \
+# the testbench binaries, which build side by side with make -j tbs, longest first
+tbs: $(BUILD)/tb_large/Vsdl_tb_top $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx \
      $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll \
      $(BUILD)/tb_mac_small/Vtb_sdl_mac $(BUILD)/tb_mac_large/Vtb_sdl_mac
 
 $(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tests/*.svh dv/tb.f)
 	@mkdir -p $(BUILD)/tb_small
-	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_small -F $(RTL_F) -F $(TB_F) \
+	$(VERILATOR) $(TB_BUILD_FLAGS) -Mdir $(BUILD)/tb_small -F $(RTL_F) -F $(TB_F) \
 	  -GBUILD_SMALL=1 --top-module sdl_tb_top -o Vsdl_tb_top > $(BUILD)/tb_small/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb_small/build.log; exit 1)
 
 test-top: $(BUILD)/tb_small/Vsdl_tb_top
-	bash dv/run_tests.sh $(BUILD)/tb_small/Vsdl_tb_top dv/tests/cases/small.list $(BUILD)/tb_small dv/tests/cases/known_fail.list
+	COVERAGE_DIR=$(COV_DIR)/data/top_small $(RUN_TESTS) $(BUILD)/tb_small/Vsdl_tb_top \
+	  dv/tests/cases/small.list $(BUILD)/tb_small dv/tests/cases/known_fail.list
 
 $(BUILD)/tb_large/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tests/*.svh dv/tb.f)
 	@mkdir -p $(BUILD)/tb_large
-	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_large -F $(RTL_F) -F $(TB_F) \
+	$(VERILATOR) $(TB_BUILD_FLAGS) -Mdir $(BUILD)/tb_large -F $(RTL_F) -F $(TB_F) \
 	  -GBUILD_SMALL=0 --top-module sdl_tb_top -o Vsdl_tb_top > $(BUILD)/tb_large/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb_large/build.log; exit 1)
 
 test-large: $(BUILD)/tb_large/Vsdl_tb_top
-	TEST_TIME_LIMIT=1200 bash dv/run_tests.sh $(BUILD)/tb_large/Vsdl_tb_top dv/tests/cases/large.list $(BUILD)/tb_large dv/tests/cases/known_fail_large.list
+	COVERAGE_DIR=$(COV_DIR)/data/top_large TEST_TIME_LIMIT=1200 $(RUN_TESTS) $(BUILD)/tb_large/Vsdl_tb_top \
+	  dv/tests/cases/large.list $(BUILD)/tb_large dv/tests/cases/known_fail_large.list
 
 $(BUILD)/tb_lane/Vtb_sdl_lane: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/*)
 	@mkdir -p $(BUILD)/tb_lane
-	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_lane -F $(RTL_F) -F $(LANE_TB_F) \
+	$(VERILATOR) $(TB_BUILD_FLAGS) -Mdir $(BUILD)/tb_lane -F $(RTL_F) -F $(LANE_TB_F) \
 	  --top-module tb_sdl_lane -o Vtb_sdl_lane > $(BUILD)/tb_lane/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb_lane/build.log; exit 1)
 
 $(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/*)
 	@mkdir -p $(BUILD)/tb_mlane_rx
-	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_mlane_rx -F $(RTL_F) -F dv/unit/lane/mlane_rx_tb.f \
+	$(VERILATOR) $(TB_BUILD_FLAGS) -Mdir $(BUILD)/tb_mlane_rx -F $(RTL_F) -F dv/unit/lane/mlane_rx_tb.f \
 	  --top-module tb_sdl_mlane_rx -o Vtb_sdl_mlane_rx > $(BUILD)/tb_mlane_rx/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb_mlane_rx/build.log; exit 1)
 
+# The lane testbenches run every case in one simulation and count the failures.
 test-lane: $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx
-	$(BUILD)/tb_lane/Vtb_sdl_lane +SEED=1 | tee $(BUILD)/tb_lane/run.log
+	@mkdir -p $(COV_DIR)/data/lane
+	@rm -f $(COV_DIR)/data/lane/lane_1.dat $(COV_DIR)/data/lane/mlane_rx_1.dat
+	$(BUILD)/tb_lane/Vtb_sdl_lane +SEED=1 +verilator+coverage+file+$(COV_DIR)/data/lane/lane_1.dat \
+	  | tee $(BUILD)/tb_lane/run.log
 	@grep -q "^0 failed\|, 0 failed" $(BUILD)/tb_lane/run.log
-	$(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx +SEED=1 | tee $(BUILD)/tb_mlane_rx/run.log
+	$(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx +SEED=1 +verilator+coverage+file+$(COV_DIR)/data/lane/mlane_rx_1.dat \
+	  | tee $(BUILD)/tb_mlane_rx/run.log
 	@grep -q "^0 failed\|, 0 failed" $(BUILD)/tb_mlane_rx/run.log
 
 DLL_TB_F := dv/unit/dll/dll_tb.f
 
 $(BUILD)/tb_dll_%/Vtb_sdl_dll: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/dll/*)
 	@mkdir -p $(BUILD)/tb_dll_$*
-	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_dll_$* -F $(RTL_F) -F $(DLL_TB_F) \
+	$(VERILATOR) $(TB_BUILD_FLAGS) -Mdir $(BUILD)/tb_dll_$* -F $(RTL_F) -F $(DLL_TB_F) \
 	  -GLARGE=$(if $(filter large,$*),1,0) --top-module tb_sdl_dll -o Vtb_sdl_dll \
 	  > $(BUILD)/tb_dll_$*/build.log 2>&1 || (tail -40 $(BUILD)/tb_dll_$*/build.log; exit 1)
 
 test-dll: $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll
-	bash dv/run_tests.sh $(BUILD)/tb_dll_small/Vtb_sdl_dll dv/unit/dll/dll.list $(BUILD)/tb_dll_small dv/unit/dll/known_fail.list
-	bash dv/run_tests.sh $(BUILD)/tb_dll_large/Vtb_sdl_dll dv/unit/dll/dll.list $(BUILD)/tb_dll_large dv/unit/dll/known_fail.list
+	COVERAGE_DIR=$(COV_DIR)/data/dll_small $(RUN_TESTS) $(BUILD)/tb_dll_small/Vtb_sdl_dll \
+	  dv/unit/dll/dll.list $(BUILD)/tb_dll_small dv/unit/dll/known_fail.list
+	COVERAGE_DIR=$(COV_DIR)/data/dll_large $(RUN_TESTS) $(BUILD)/tb_dll_large/Vtb_sdl_dll \
+	  dv/unit/dll/dll.list $(BUILD)/tb_dll_large dv/unit/dll/known_fail.list
 
 MAC_TB_F := dv/unit/mac/mac_tb.f
 
 $(BUILD)/tb_mac_%/Vtb_sdl_mac: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/mac/*)
 	@mkdir -p $(BUILD)/tb_mac_$*
-	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_mac_$* -F $(RTL_F) -F $(MAC_TB_F) \
+	$(VERILATOR) $(TB_BUILD_FLAGS) -Mdir $(BUILD)/tb_mac_$* -F $(RTL_F) -F $(MAC_TB_F) \
 	  -GLARGE=$(if $(filter large,$*),1,0) --top-module tb_sdl_mac -o Vtb_sdl_mac \
 	  > $(BUILD)/tb_mac_$*/build.log 2>&1 || (tail -40 $(BUILD)/tb_mac_$*/build.log; exit 1)
 
 test-mac: $(BUILD)/tb_mac_small/Vtb_sdl_mac $(BUILD)/tb_mac_large/Vtb_sdl_mac
-	bash dv/run_tests.sh $(BUILD)/tb_mac_small/Vtb_sdl_mac dv/unit/mac/mac.list $(BUILD)/tb_mac_small dv/unit/mac/known_fail.list
-	bash dv/run_tests.sh $(BUILD)/tb_mac_large/Vtb_sdl_mac dv/unit/mac/mac.list $(BUILD)/tb_mac_large dv/unit/mac/known_fail.list
+	COVERAGE_DIR=$(COV_DIR)/data/mac_small $(RUN_TESTS) $(BUILD)/tb_mac_small/Vtb_sdl_mac \
+	  dv/unit/mac/mac.list $(BUILD)/tb_mac_small dv/unit/mac/known_fail.list
+	COVERAGE_DIR=$(COV_DIR)/data/mac_large $(RUN_TESTS) $(BUILD)/tb_mac_large/Vtb_sdl_mac \
+	  dv/unit/mac/mac.list $(BUILD)/tb_mac_large dv/unit/mac/known_fail.list
+
+# REGRESSION (outside CI)
+# Every seed of the random tests that make test runs with fewer seeds, on the testbenches
+# of make test.
+regress: $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_large/Vsdl_tb_top
+	COVERAGE_DIR=$(COV_DIR)/regress/top_small $(RUN_TESTS) $(BUILD)/tb_small/Vsdl_tb_top \
+	  dv/tests/cases/regress_small.list $(BUILD)/regress_small dv/tests/cases/known_fail.list
+	COVERAGE_DIR=$(COV_DIR)/regress/top_large TEST_TIME_LIMIT=1200 $(RUN_TESTS) $(BUILD)/tb_large/Vsdl_tb_top \
+	  dv/tests/cases/regress_large.list $(BUILD)/regress_large dv/tests/cases/known_fail_large.list
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of rtl/. CI runs
 # the share of the units whose own tests pass.
 MUTANT_CI_UNITS := lane mlane rtx rrx vcb mac
 
+# The copies compile without C++ optimization, because each runs one short test and the
+# compile of the top-level testbench takes most of a row's time.
+MUTANT_FLAGS := $(TB_FLAGS) -CFLAGS -O0
+
 mutants:
-	MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(TB_FLAGS)" bash dv/mutants/run.sh all
+	MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(MUTANT_FLAGS)" bash dv/mutants/run.sh all
 
 mutants-ci:
-	MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(TB_FLAGS)" bash dv/mutants/run.sh $(MUTANT_CI_UNITS)
+	MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(MUTANT_FLAGS)" bash dv/mutants/run.sh $(MUTANT_CI_UNITS)
 
 # RETRY PROTOCOL MODELS (outside CI)
 MODELS := sdl_retry_msg sdl_retry_pipe
@@ -151,7 +183,7 @@ model:
 # FORMAL PROOFS
 include dv/formal/formal.mk
 
-# CODE COVERAGE (outside CI)
+# CODE COVERAGE
 include dv/coverage/coverage.mk
 
 clean:

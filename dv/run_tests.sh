@@ -12,6 +12,7 @@ log_dir=$3
 known=${4:-}
 time_limit=${TEST_TIME_LIMIT:-300}
 jobs=${TEST_JOBS:-$(nproc)}
+coverage_dir=${COVERAGE_DIR:-}
 
 if [ ! -x "$sim" ]; then
   echo "simulator $sim not found" >&2
@@ -22,6 +23,7 @@ if [ ! -f "$list" ]; then
   exit 2
 fi
 mkdir -p "$log_dir"
+[ -z "$coverage_dir" ] || mkdir -p "$coverage_dir"
 
 is_known() {
   [ -n "$known" ] && [ -f "$known" ] || return 1
@@ -33,10 +35,15 @@ is_known() {
 run_one() {
   local name=$1 seed=$2 extra=$3
   local log="$log_dir/${name}_${seed}.log"
-  local start status seconds verdict reason
+  local start status seconds verdict reason coverage=
+  # one data file per test, because tests run side by side
+  if [ -n "$coverage_dir" ]; then
+    coverage="+verilator+coverage+file+$coverage_dir/${name}_${seed}.dat"
+    rm -f "$coverage_dir/${name}_${seed}.dat"
+  fi
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout "$time_limit" "$sim" +TEST="$name" +SEED="$seed" $extra > "$log" 2>&1 < /dev/null
+  timeout "$time_limit" "$sim" +TEST="$name" +SEED="$seed" $extra $coverage > "$log" 2>&1 < /dev/null
   status=$?
   seconds=$(( $(date +%s) - start ))
   if [ $status -eq 0 ] && grep -q "^PASS $name seed $seed\$" "$log" && ! grep -q "^FAIL" "$log"; then

@@ -109,6 +109,7 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--threshold", type=float, required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--plan", required=True)
     parser.add_argument("--suites", nargs="+", required=True)
     parser.add_argument("--lane-data", nargs="+", required=True)
     args = parser.parse_args()
@@ -127,7 +128,7 @@ def main():
         else:
             problems.append(f"no coverage data from {name}")
     for suite in args.suites:
-        name, _, test_list, known_list = suite.split(":")
+        name, test_list, known_list = suite.split(":")
         known = set()
         if os.path.exists(known_list):
             with open(known_list, encoding="utf-8") as table:
@@ -222,6 +223,16 @@ def main():
         label = key.split(".")[-1]
         out.append(f"{label:<44}" + "".join(f"{user_hits[n].get(key, 0):>12}" for n in suites))
     missed = [key.split(".")[-1] for key in bins if all(user_hits[n].get(key, 0) == 0 for n in suites)]
+
+    # Every bin of the test plan must be in the data, so a renamed or removed bin fails too.
+    with open(args.plan, encoding="utf-8") as table:
+        plan = [row.split()[0] for row in table if row.split() and not row.startswith("#")]
+    labels = {key.split(".")[-1] for key in bins}
+    for label in plan:
+        if label not in labels:
+            problems.append(f"cover point {label} of the test plan is not in the data")
+    for label in sorted(labels - set(plan)):
+        report.append(f"note: cover point {label} is not in {args.plan}")
 
     # EXCLUSIONS
     unused = [item for item in exclusions if item[5] not in used]
