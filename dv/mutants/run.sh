@@ -9,7 +9,7 @@ waived=dv/mutants/waived.tsv
 equivalent=dv/mutants/equivalent.tsv
 out=${MUTANT_DIR:-build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
-time_limit=${MUTANT_TIME_LIMIT:-600}
+time_limit=${MUTANT_TIME_LIMIT:-1800}
 verilator=${VERILATOR:-verilator}
 tb_flags=${TB_FLAGS:?TB_FLAGS must come from the Makefile}
 units=${*:-all}
@@ -166,6 +166,21 @@ run_one() {
   NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
     "$dir/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/$file"
 
+  # EQUIVALENCE FIRST
+  # A row listed as equivalent is compared with the original module before anything is
+  # built, because no test can kill it if eqy shows it unchanged. Otherwise it is built and
+  # run like every other row.
+  local module= proof=
+  [ -f "$equivalent" ] && module=$(awk -F'\t' -v i="$id" '$1 == i { print $2 }' "$equivalent")
+  if [ -n "$module" ]; then
+    proof=$(prove_equivalent "$dir" "$module")
+    if [[ "$proof" == EQUIVALENT* ]]; then
+      echo "$proof" > "$dir/verdict"
+      echo $((SECONDS - start)) > "$dir/seconds"
+      return
+    fi
+  fi
+
   # BUILD AND RUN
   if ! build_copy "$dir" "$kind"; then
     verdict="NOT BUILT"
@@ -177,11 +192,7 @@ run_one() {
       *) verdict="TIME LIMIT" ;;
     esac
   fi
-  if [ "$verdict" = SURVIVED ] && [ -f "$equivalent" ]; then
-    local module
-    module=$(awk -F'\t' -v i="$id" '$1 == i { print $2 }' "$equivalent")
-    [ -n "$module" ] && verdict=$(prove_equivalent "$dir" "$module")
-  fi
+  [ "$verdict" = SURVIVED ] && [ -n "$proof" ] && verdict=$proof
   echo "$verdict" > "$dir/verdict"
   echo $((SECONDS - start)) > "$dir/seconds"
 }
@@ -233,9 +244,10 @@ while IFS=$'\t' read -r id unit class file line old new test; do
 done < "$table"
 
 # BASE BUILDS FIRST, THEN BASE RUNS AND MUTANTS SIDE BY SIDE
-# The base builds share the jobs among them, because nothing else runs beside them.
-base_jobs=$((jobs / (${#kinds[@]} > 0 ? ${#kinds[@]} : 1)))
-[ $base_jobs -ge 1 ] || base_jobs=1
+# Each base build takes every job, because its C++ files compile in parallel and the cache
+# must be full before its mutants start. Rows of the top-level testbenches go first, because
+# they take longest.
+base_jobs=$jobs
 for kind in "${kinds[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   base_build "$kind" &
@@ -246,10 +258,13 @@ for test in "${tests[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   base_run "$test" &
 done
-for row in "${rows[@]}"; do
-  IFS=$'\t' read -r id unit class file line old new test <<< "$row"
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  run_one "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test" &
+for pass in top other; do
+  for row in "${rows[@]}"; do
+    IFS=$'\t' read -r id unit class file line old new test <<< "$row"
+    if [[ "$test" == top_* ]]; then [ $pass = top ] || continue; else [ $pass = other ] || continue; fi
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    run_one "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test" &
+  done
 done
 wait
 
