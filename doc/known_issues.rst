@@ -29,12 +29,20 @@ are in the README and in :doc:`verification`.
   check, because the VDD pins of a data retry buffer macro are not connected to the grid.
   No slack was reported. Blocks with memory macros need power straps over the macros in
   the flow configuration before they can pass ``make pnr``.
-- CI (``.ci/run``) took 45 minutes on 8 cores, with a synthesis run beside it, against
-  the half-hour aim of the requirements. On a machine with 2 cores it will take well over
-  an hour. Most of the time goes into building the top-level testbenches and the mutant
-  copies, and into the large build's share tests of 10,000 frames. ``lane_ppm`` in the
-  large build takes about 83 s, over the 60 s aim for one test, because two CC words per
-  cable at 80 ppm need 87,500 cycles of traffic.
+- CI (``.ci/run``) took 45 minutes on 8 cores, with a synthesis run beside it, before the
+  testbenches were built once with coverage. Its time on two cores is not measured. The
+  run on a clean clone on two cores failed in ``make tbs`` after about 25 minutes, when
+  the kernel ran out of memory on the shared machine and killed a compile, and the figures
+  of single steps in :doc:`verification` point to more than the 60 minutes allowed there.
+  The largest cost is the C++ compile of the two top-level testbenches, each in two
+  compile units, of which the larger takes 9 to 13 minutes of CPU alone. More compile
+  units (``--output-groups``) would spread that over both cores, but this has not been
+  measured. The top-level testbench of the small build takes about 224 s of CPU to
+  verilate against 70 s for the large build, for a reason not yet found.
+- ``make regress`` (every ``reconnect`` seed) has not been run, because its testbenches
+  were not built in the two-core run.
+- ``lane_ppm`` in the large build takes about 83 s, over the 60 s aim for one test,
+  because two CC words per cable at 80 ppm need 87,500 cycles of traffic.
 
 Not yet tested
 --------------
@@ -60,12 +68,9 @@ Not yet tested
   fails and stands in the known-failure list of the large build. FRAMES_RESENT reads 207
   at end a against 197 data and FCT frames sent again on the wire (seed 63). We take it to
   be the overcount listed for ``sdl_mgmt`` below, but it was not traced frame by frame.
-- ``make coverage`` is not part of CI, because its instrumented builds cost about twice
-  the plain ones and CI is already over its aim. Its one measurement (lines 99.2 %,
-  branches 98.9 % of ``rtl/``) ran the suites by hand, before the ppm, management and
-  mutant-row tests were added. The cover points ``lost_nack`` and ``r2_4_lane_rejoin`` were
-  rewritten after that run and have not been measured since, and
-  ``r2_1_outage_after_fresh_link`` was not measured in its present form.
+- ``make coverage`` is part of CI. Its one full measurement by hand (lines 99.2 %,
+  branches 98.9 % of ``rtl/``) came before the ppm, management and mutant-row tests were
+  added. The figures of the CI run are in :doc:`verification`.
 - Lines and branches reachable but never reached (``make coverage``): the initialization
   timer of ``sdl_lane_fsm`` at its maximum, deskew FIFO overflow and the group timer limit
   of ``sdl_mlane_rx`` (skew beyond 8 words), a CC column due while an ALIGN column holds it

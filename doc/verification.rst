@@ -1458,19 +1458,21 @@ Limits of the proofs
 Coverage
 --------
 
-``make coverage`` builds every testbench of ``make test`` a second time with Verilator's
-``--coverage-line`` and ``--coverage-user`` into ``build/coverage``, runs the same lists
-and known-failure lists on those binaries, merges the data with ``verilator_coverage`` and
-writes a report of ``rtl/`` alone, per unit and file and in total, to
-``build/coverage/coverage.txt``. Annotated sources are written to
-``build/coverage/annotated``. The rules live in ``dv/coverage/coverage.mk``, which the
-Makefile includes. ``dv/coverage/run_sim.sh`` gives each test its own data file, because
-tests run side by side, and ``dv/coverage/report.py`` does the counting.
+Every testbench of ``make test`` is built once, with Verilator's ``--coverage-line`` and
+``--coverage-user``, and ``make test`` runs the lists on those binaries. Each test writes
+its own data file under ``build/coverage/data``, named after its suite, test and seed,
+because tests run side by side. ``make coverage`` runs ``make test`` and then
+``dv/coverage/report.py``, which merges the data of ``rtl/`` with ``verilator_coverage``
+and writes a report per unit and file and in total to ``build/coverage/coverage.txt``,
+with the uncovered lines and branches in ``build/coverage/uncovered.txt``. The rules live
+in ``dv/coverage/coverage.mk``, which the Makefile includes. CI runs ``make coverage`` in
+place of ``make test``, so the lists run once and there is no second build.
 
 The target fails when a list run fails, when a test of a list left no data file (a test
-listed as a known failure is noted instead), when an exclusion matches no point, when line
-or branch coverage of ``rtl/`` is below 90 %, or when a cover point of the test plan was
-never hit.
+listed as a known failure is noted instead), when ``verilator_coverage`` fails on the data,
+when an exclusion matches no point, when line or branch coverage of ``rtl/`` is below 90 %,
+when a cover point of the test plan was never hit, or when a bin named in
+``dv/coverage/cover_points.txt`` (the bins of the table below) is missing from the data.
 
 Counting
 ~~~~~~~~
@@ -1799,9 +1801,9 @@ points, at a lighter load, so the ratio of about 1.57 for the runs is an upper b
 builds are the larger cost, about 2.2 times the CPU of a plain build for the small
 testbench.
 
-We propose that CI run ``make coverage`` in place of ``make tbs`` and ``make test``. It runs
-every list once, on the coverage binaries, and fails when any list fails, so the suites do
-not run twice.
+These figures led us to drop the plain builds. ``make tbs`` now builds the coverage
+binaries only, and CI runs ``make coverage`` in place of ``make test``, so every list runs
+once and no testbench is built twice.
 
 Mutants
 -------
@@ -1840,6 +1842,16 @@ file (``--output-groups 0``), so a mutant recompiles only the files that its lin
 changes. Without ``ccache``, or with ``MUTANT_CACHE=0``, every mutant is compiled in full.
 The verdicts do not depend on the cache. The report ends with the seconds each row and
 each base run took and the cache hits of the run.
+
+The runner uses as many jobs as ``nproc`` reports (``MUTANT_JOBS`` overrides it). Each base
+build gets every job, and the rows of the top-level testbenches start before the others,
+because they take longest. ``make mutants`` and ``make mutants-ci`` compile the copies with
+``-O0``, because a row runs one short test and the C++ compile of a top-level testbench
+is most of its time. A row listed in ``dv/mutants/equivalent.tsv`` goes to eqy before it is
+built. When eqy shows the module unchanged, no test can kill the row and it is not built.
+Otherwise it is built and run like any other row. The wall-clock limit of a row's test is
+1,800 s (``MUTANT_TIME_LIMIT``), high enough for a loaded machine. It never counts as a
+kill.
 
 The table gives the seconds per row of runs with ``MUTANT_JOBS=2`` and ``JOBS=2`` on a
 shared machine (about 22 runnable processes on 8 cores). The two lane runs came one after
@@ -1916,8 +1928,9 @@ The results are those of ``bash dv/mutants/run.sh mlane vcb``. Every base test p
      - survived ``flips 16``, killed by the reset check of the multi-lane layer
    * - m07
      - ``sdl_mlane_rx``, line 241: a bad column whenever the column is not complete
-     - ``top_large flips 16``
-     - killed by an assertion (``a_pop_head`` of ``sdl_mlane_rx``)
+     - ``mlane_rx`` (every case of the multi-lane receive testbench)
+     - killed by an assertion (``a_pop_head`` of ``sdl_mlane_rx``), first on
+       ``top_large flips 16`` and again on ``mlane_rx`` with ``run.sh m07``
    * - m08
      - ``sdl_mlane_rx``, line 382: ``ev_stripe_err`` resets high
      - ``top_large clean_counters 19``
@@ -1950,3 +1963,81 @@ row now names ``core_reset_a``, where end B's peer reset cuts packets in progres
 reference model finds them joined to later words. ``bash dv/mutants/run.sh m06 m08 m33``
 with the new test names passed both tests on the unmodified ``rtl/`` and killed all three
 rows, so every row of ``sdl_mlane`` and ``sdl_vcb`` is now killed or shown equivalent.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages it is missing, checks that every tool it calls is on the
+path, and runs the test command of the README with ``N`` set to what ``nproc`` reports, so
+the same script fills two cores or eight:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Contents
+   * - ``make lint elab``
+     - Verilator and slang lint of both builds, the control word table against its
+       generator, and the Yosys elaboration checks
+   * - ``make -jN tbs JOBS=N``
+     - the eight testbenches, each built once with line and user coverage, the two
+       top-level ones first because they take longest
+   * - ``make coverage``
+     - every list of ``make test`` on those binaries, then the coverage report and its
+       thresholds
+   * - ``make synth-ram-check JOBS=N``
+     - the mapped RAM wrappers on the macro models
+   * - ``make formal``
+     - the SymbiYosys proofs and their simulation twins
+   * - ``make mutants-ci JOBS=N``
+     - the mutant rows of every unit except ``sdl_mgmt``
+
+``run_tests.sh`` and the mutant runner start as many simulations or builds as ``nproc``
+reports. The script prints the seconds of each step.
+
+Every case of the lists runs in CI. The one random test that runs fewer seeds there is
+``reconnect``, which ``make test`` runs with seed 17 in each build. ``make regress`` runs
+its whole seed set (17 and 20 to 26) in both builds from ``dv/tests/cases/regress_small.list``
+and ``regress_large.list``.
+
+Measured time
+~~~~~~~~~~~~~
+
+The target is the requirements' half hour, and a run must stay under 60 minutes on two
+cores. We have no figure for the whole of ``.ci/run`` on two cores yet. The run on a clean
+clone with an empty home folder (``taskset -c 0,1``, so ``nproc`` reported 2) started at
+the commit that added the step timing, with the CI processes at nice -10 on a machine that
+other jobs loaded to a load average of 35 to 50 on 8 cores. ``make lint elab`` took 169 s.
+In ``make -j2 tbs`` the kernel ran out of memory, which other jobs had filled, and killed
+the C++ compile of the large top-level testbench, so the step failed 25 minutes after
+the run started. The figures we have are those of single steps, taken on the same loaded machine,
+so the wall times are pessimistic and the CPU times are the ones to compare:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Measured
+   * - ``make lint elab``, alone at a load average below 12
+     - 46 s wall, 29 s CPU
+   * - verilation of the top-level testbench, large build, with coverage
+     - 69 s CPU (70 s in the two-core run)
+   * - verilation of the top-level testbench, small build, with coverage
+     - 224 s CPU in the two-core run
+   * - verilation of ``sdl_codec_large`` and ``sdl_codec_small`` alone (``--cc``)
+     - 10 s and 4 s CPU
+   * - C++ compile of the larger of the two compile units of each top-level testbench
+     - over 9 minutes CPU (large build, killed) and over 13 minutes CPU (small build)
+   * - ``run.sh m07 m03``, base builds of the lane and multi-lane receive testbenches
+     - 1,188 s and 1,095 s wall, at a load average of 30 to 48
+   * - m07 on ``mlane_rx`` (copy, build from the cache, run)
+     - 245 s wall, killed by ``a_pop_head``
+   * - m03 with eqy before the build
+     - 279 s wall, shown equivalent, not built
+
+These show where the two-core time goes. The C++ compile of the two top-level testbenches
+is the longest step, because Verilator writes each of them as two compile units with
+``-j 2`` and the larger unit alone takes most of the build. The testbench in the small
+build takes three times as long to verilate as in the large one, although the small design
+alone verilates in less than half the time of the large one. We have not found which pass
+causes this.

@@ -39,19 +39,20 @@ register header in `sw/sdl_lnk_regs.h`.
 
 ## Running
 
-The test command, which `.ci/run` calls, is
-`make lint elab && make -j8 tbs && make test && make synth-ram-check && make formal && make mutants-ci`.
+The test command, which `.ci/run` calls with `N` set to the number of cores (`nproc`), is
+`make lint elab && make -jN tbs JOBS=N && make coverage && make synth-ram-check JOBS=N && make formal && make mutants-ci JOBS=N`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, and a check that the generated control word table matches its generator |
 | `make elab` | Yosys reads both builds and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make tbs` | builds the eight testbench binaries (run it with `-j8`) |
-| `make test` | the unit testbenches of `sdl_lane`, the multi-lane receiver, the data link layer (`sdl_rtx` and `sdl_rrx` back to back) and `sdl_mac`, and the top-level tests of two codecs back to back, each in the small and the large build where it applies |
+| `make tbs` | builds the eight testbench binaries, each once and with line and user coverage (run it with `-jN`) |
+| `make test` | the unit testbenches of `sdl_lane`, the multi-lane receiver, the data link layer (`sdl_rtx` and `sdl_rrx` back to back) and `sdl_mac`, and the top-level tests of two codecs back to back, each in the small and the large build where it applies; every test leaves its coverage data in `build/coverage/data` |
+| `make coverage` | `make test`, then a report of `rtl/` per unit and file that fails under 90 % of lines or branches, on a cover point of the test plan that was not hit, or on missing or unreadable data |
+| `make regress` | every seed of the random tests that `make test` runs with fewer seeds (`dv/tests/cases/regress_small.list` and `regress_large.list`, not part of CI) |
 | `make synth-ram-check` | the RAM wrappers as synthesis maps them, on models of the memory macros |
 | `make formal` | SymbiYosys proofs of the deskew FIFO, the elastic buffer (one clock and two free clocks) and the MAC credit rule, a bounded proof (16 cycles) of the data retry buffer, and their simulation twins in Verilator |
 | `make mutants-ci` | the mutants of `sdl_lane`, `sdl_mlane`, `sdl_rtx`, `sdl_rrx`, `sdl_vcb` and `sdl_mac` from `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of `rtl/` against its test (`make mutants` runs every row, `sdl_mgmt` too) |
-| `make coverage` | every `make test` list on testbenches built with line and user coverage, reported for `rtl/` per unit against 90 % of lines and branches, with the cover points of the test plan (not part of CI) |
 | `make synth`, `make synth-units`, `make synth-sdc-check` | synthesis and timing for ASAP7, cells per unit, and the one SDC loaded on every unit (not part of CI) |
 | `make pnr` | one unit (`PNR_BLOCK`, `sdl_lane` by default) through the stock layout flow to routed nets, with setup and hold at both corners (not part of CI) |
 | `make model` | the Murphi models of the retry protocol (needs the `rumur` package, not part of CI) |
