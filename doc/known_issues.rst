@@ -34,13 +34,19 @@ are in the README and in :doc:`verification`.
   run on a clean clone on two cores failed in ``make tbs`` after about 25 minutes, when
   the kernel ran out of memory on the shared machine and killed a compile, and the figures
   of single steps in :doc:`verification` point to more than the 60 minutes allowed there.
-  The largest cost is the C++ compile of the two top-level testbenches, each in two
-  compile units, of which the larger takes 9 to 13 minutes of CPU alone. More compile
-  units (``--output-groups``) would spread that over both cores, but this has not been
-  measured. The top-level testbench of the small build takes about 224 s of CPU to
+  The largest cost is the C++ compile of the two top-level testbenches, and most of it is
+  one function. Verilator inlines every test task that ``run_test`` can call into the one
+  ``initial`` block of ``sdl_tb_top``, which becomes a single coroutine of 175,519 lines
+  of C++ (``_eval_initial__TOP__Vtiming__4__6``). More compile units
+  (``--output-groups``) do not split it. Keeping the test tasks apart, for example with
+  ``/*verilator no_inline_task*/`` on the test groups, is the next step and has not been
+  tried. The top-level testbench of the small build also takes about 224 s of CPU to
   verilate against 70 s for the large build, for a reason not yet found.
 - ``make regress`` (every ``reconnect`` seed) has not been run, because its testbenches
   were not built in the two-core run.
+- ``make mutants-ci`` has not run in full with the present runner. Only m03 (shown
+  equivalent by eqy before any build) and m07 (killed on ``mlane_rx``) ran through it, and
+  that run compiled at ``-O1``. The gain of compiling the copies at ``-O0`` is not measured.
 - ``lane_ppm`` in the large build takes about 83 s, over the 60 s aim for one test,
   because two CC words per cable at 80 ppm need 87,500 cycles of traffic.
 

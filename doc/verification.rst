@@ -434,7 +434,9 @@ parameter ``BUILD_SMALL`` selects the build (1 for the small build, 0 for the la
 
 ``run_tests.sh`` prints one line per test and ends with ``N passed, N failed``. A test
 named in ``dv/tests/cases/known_fail.list`` (name, or name and seed) is reported but does
-not fail the run.
+not fail the run. The binaries carry coverage, so a run by hand writes ``coverage.dat`` in
+the current folder unless ``+verilator+coverage+file+`` names another file, and
+``run_tests.sh`` gives each test its own file in the folder named by ``COVERAGE_DIR``.
 
 The reference model's self-check builds on its own:
 
@@ -2036,8 +2038,13 @@ so the wall times are pessimistic and the CPU times are the ones to compare:
      - 279 s wall, shown equivalent, not built
 
 These show where the two-core time goes. The C++ compile of the two top-level testbenches
-is the longest step, because Verilator writes each of them as two compile units with
-``-j 2`` and the larger unit alone takes most of the build. The testbench in the small
-build takes three times as long to verilate as in the large one, although the small design
-alone verilates in less than half the time of the large one. We have not found which pass
-causes this.
+is the longest step. Verilator inlines every test task that ``run_test`` can call into the
+``initial`` block of ``sdl_tb_top``, and that block becomes one coroutine of 175,519 lines
+of C++. A build of both top-level testbenches with ``--output-groups 8`` on two other cores
+(``taskset -c 2,3``, same load) compiled the rest in groups of about a minute each, but the
+file that holds the coroutine still took about 9 minutes alone in the large build and 6.5
+in the small one, so more compile units do not remove the bottleneck. Keeping the test
+tasks apart (``/*verilator no_inline_task*/``) is the next step and has not been tried.
+The testbench in the small build also takes three times as long to verilate as in the
+large one, although the small design alone verilates in less than half the time of the
+large one. We have not found which pass causes this.
