@@ -14,10 +14,14 @@ LANE_TB_F := dv/unit/lane/lane_tb.f
 
 # Gate-wire elimination (-fno-gate) is turned off because it took four fifths of the
 # verilation time of the top-level testbench and gave no measurable simulation speed.
+# Code that runs once (constructors, the coverage point table) compiles at -O0 and the rest
+# at -O1. The coverage point table of the small top-level testbench, one function of 14,460
+# calls, took over ten minutes of CPU to compile at -O1 and 20 s at -O0.
 TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --timescale 1ps/1fs --no-sched-zero-delay \
             --x-initial unique --x-assign unique -O2 -fno-gate -j $(JOBS) \
-            -CFLAGS -O1 -CFLAGS -fno-var-tracking-assignments
+            -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+            -CFLAGS -fno-var-tracking-assignments
 
 .PHONY: all lint lint-table elab test tbs test-top test-large test-lane test-dll test-mac regress mutants mutants-ci \
         model clean

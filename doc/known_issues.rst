@@ -40,8 +40,12 @@ are in the README and in :doc:`verification`.
   of C++ (``_eval_initial__TOP__Vtiming__4__6``). More compile units
   (``--output-groups``) do not split it. Keeping the test tasks apart, for example with
   ``/*verilator no_inline_task*/`` on the test groups, is the next step and has not been
-  tried. The top-level testbench of the small build also takes about 224 s of CPU to
-  verilate against 70 s for the large build, for a reason not yet found.
+  tried. The coverage point table, one function of 14,460 calls, took 7 minutes (large
+  build) and over 12 minutes (small build) of CPU at ``-O1``. Run-once code now compiles
+  at ``-O0``, which took that table to 20 s, but no full build of the top-level testbenches
+  with the new options had finished when this was written. The top-level testbench of the
+  small build also takes about 224 s of CPU to verilate against 70 s for the large build,
+  for a reason not yet found.
 - ``make regress`` (every ``reconnect`` seed) has not been run, because its testbenches
   were not built in the two-core run.
 - ``make mutants-ci`` has not run in full with the present runner. Only m03 (shown

@@ -2030,6 +2030,9 @@ so the wall times are pessimistic and the CPU times are the ones to compare:
      - 10 s and 4 s CPU
    * - C++ compile of the larger of the two compile units of each top-level testbench
      - over 9 minutes CPU (large build, killed) and over 13 minutes CPU (small build)
+   * - C++ compile of the unit holding the coverage point table of the small top-level
+       testbench (one function of 14,460 calls)
+     - over 12 minutes CPU at ``-O1``, 20 s at ``-O0``
    * - ``run.sh m07 m03``, base builds of the lane and multi-lane receive testbenches
      - 1,188 s and 1,095 s wall, at a load average of 30 to 48
    * - m07 on ``mlane_rx`` (copy, build from the cache, run)
@@ -2045,6 +2048,12 @@ of C++. A build of both top-level testbenches with ``--output-groups 8`` on two 
 file that holds the coroutine still took about 9 minutes alone in the large build and 6.5
 in the small one, so more compile units do not remove the bottleneck. Keeping the test
 tasks apart (``/*verilator no_inline_task*/``) is the next step and has not been tried.
+The coverage point table is the second cost. It is code that runs once, so the testbench
+builds now compile such code at ``-O0`` and the rest at ``-O1`` (``OPT_SLOW`` and
+``OPT_FAST`` of Verilator's makefile), where ``-CFLAGS -O1`` used to compile all of it at
+``-O1``. We measured this on that one compile unit and checked that the MAC unit
+testbench builds and passes with the new options. A full build of the top-level
+testbenches with them was started but had not finished when these notes were written.
 The testbench in the small build also takes three times as long to verilate as in the
 large one, although the small design alone verilates in less than half the time of the
 large one. We have not found which pass causes this.
