@@ -46,8 +46,6 @@ are in the README and in :doc:`verification`.
   with the new options had finished when this was written. The top-level testbench of the
   small build also takes about 224 s of CPU to verilate against 70 s for the large build,
   for a reason not yet found.
-- ``make regress`` (every ``reconnect`` seed) has not been run, because its testbenches
-  were not built in the two-core run.
 - ``make mutants-ci`` has not run in full with the present runner. Only m03 (shown
   equivalent by eqy before any build) and m07 (killed on ``mlane_rx``) ran through it, and
   that run compiled at ``-O1``. The gain of compiling the copies at ``-O0`` is not measured.

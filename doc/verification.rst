@@ -2000,7 +2000,10 @@ reports. The script prints the seconds of each step.
 Every case of the lists runs in CI. The one random test that runs fewer seeds there is
 ``reconnect``, which ``make test`` runs with seed 17 in each build. ``make regress`` runs
 its whole seed set (17 and 20 to 26) in both builds from ``dv/tests/cases/regress_small.list``
-and ``regress_large.list``.
+and ``regress_large.list``. ``make regress`` passed all 16 runs (``TEST_JOBS=4``, 85 s wall,
+261 s CPU) on top-level testbenches of the present sources built with ``--output-groups 8``
+and ``-CFLAGS -O1``, which changes only how the C++ is compiled. The seven seeds that left
+CI took 14 s each in the small build and 26 to 29 s each in the large one.
 
 Measured time
 ~~~~~~~~~~~~~
@@ -2030,6 +2033,9 @@ so the wall times are pessimistic and the CPU times are the ones to compare:
      - 10 s and 4 s CPU
    * - C++ compile of the larger of the two compile units of each top-level testbench
      - over 9 minutes CPU (large build, killed) and over 13 minutes CPU (small build)
+   * - both top-level testbenches with coverage and ``--output-groups 8``, ``make -j2``
+       with ``JOBS=2`` on ``taskset -c 2,3``
+     - 2,070 s wall, 3,901 s user CPU
    * - C++ compile of the unit holding the coverage point table of the small top-level
        testbench (one function of 14,460 calls)
      - over 12 minutes CPU at ``-O1``, 20 s at ``-O0``
