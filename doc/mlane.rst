@@ -71,13 +71,13 @@ asynchronously.
    * - ``tx_words[DP]``, ``tx_valid[DP]``
      - in
      - transmit beat, valid words contiguous from word 0
-   * - ``tx_resend_end[DP]``
+   * - ``tx_frame_end[DP]``
      - in
-     - marks the END words of resent frames, which are counted when placed on the lanes
+     - marks the END words of D and FCT frames, which are counted when placed on the lanes
    * - ``tx_ready``
      - out
      - the beat is taken in a cycle in which ``tx_ready`` and ``tx_valid[0]`` are high
-   * - ``resend_end_sent``
+   * - ``frame_end_sent``
      - out
      - marked words in the column the lanes take in this cycle, zero when it is recalled
    * - ``mask_change``
@@ -119,9 +119,11 @@ does not change at the end of the cycle. A full column leaves every second cycle
 layer takes NL words every two cycles: 2 words a cycle with four lanes, one word in two
 with one lane.
 
-Each word keeps its ``tx_resend_end`` mark in the queue and in the column. The marks of a
-column are reported on ``resend_end_sent`` in the cycle in which the lanes take it, so END
-words dropped with the queue or with a recalled column are never reported.
+Each word keeps its ``tx_frame_end`` mark in the queue and in the column. The marks of a
+column are reported on ``frame_end_sent`` in the cycle in which the lanes take it, so END
+words dropped with the queue or with a recalled column are never reported. No marked word
+is reported after the cycle of ``mask_change``, because the column then on its way is the
+abort ALIGN or has already been taken.
 
 The column is chosen in this order:
 
@@ -393,7 +395,9 @@ Status
      - pulse with ``dll_reset`` when a lane entering the mask had ``far_dll_fresh`` set
    * - ``ev_stripe_err``
      - pulse in the cycle after the layer made an error word itself (bad column, slip,
-       release, overflow, missing lane) or a lane became stalled
+       release, overflow, missing lane) or a lane became stalled. It is one bit, so
+       several such errors in one cycle give one pulse, and two lanes stalling together
+       are checked in the ``sdl_mlane`` receive unit testbench (``make test-lane``)
    * - ``ev_align_err``
      - pulse in the cycle after a bad column or a release
 

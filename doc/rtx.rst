@@ -7,7 +7,7 @@ It numbers and protects every frame, keeps the three retry buffers, releases the
 cumulative ACKs and resends on NACK. The stream runs without gaps between frames as long as
 ``tx_ready`` is high and something is ready.
 
-The unit is built from six modules:
+The unit is built from seven modules:
 
 - ``sdl_rtx`` wires the others together and watches which broadcast start words leave on
   ``tx_words``.
@@ -21,6 +21,8 @@ The unit is built from six modules:
   as the FCT retry buffer), the cumulative release of space D and the resend fetch.
 - ``sdl_rtx_bcast`` holds the B window, the broadcast retry buffer and the broadcast frame
   builder.
+- ``sdl_rtx_resent``, inside ``sdl_rtx_frame``, follows the D numbers of the END words in
+  flight to the lanes and counts those that close a frame again (FRAMES_RESENT).
 
 ``sdl_rtx_pkg`` holds the types passed between them. The file list is ``rtl/rtx.f``.
 
@@ -35,9 +37,9 @@ Port                    Dir     Type                  Meaning
 ======================  ======  ====================  ================================================
 ``tx_words``            out     DP x ``sdl_word_t``   beat to ``sdl_mlane``, registered
 ``tx_valid``            out     DP bits               words of the beat, contiguous from word 0
-``tx_resend_end``       out     DP bits               the word is the END of a resent D frame
+``tx_frame_end``        out     DP bits               the word is the END of a D or FCT frame
 ``tx_ready``            in      1 bit                 beat taken
-``resend_end_sent``     in      3 bits                marked words placed on the lanes this cycle
+``frame_end_sent``      in      3 bits                marked words placed on the lanes this cycle
 ``mask_change``         in      1 bit                 pulse, transmit mask changed (``tx_ready`` low)
 ``link_up``             in      1 bit                 link is up
 ``dll_reset``           in      1 bit                 pulse, reset the data link layer
@@ -348,10 +350,19 @@ Field                  Cause
 =====================  ==================================================================
 ``ev_nack_rx``         any good NACK received
 ``ev_episode``         NACK of the other polarity, a retry episode starts
-``ev_frame_resent``    ``resend_end_sent``, resent D frames whose END reached the lanes
+``ev_frame_resent``    ``frame_end_sent``, D and FCT ENDs placed on the lanes again
 ``ev_full_tx``         FULL word loaded
 ``ev_lost_valid``      ``dll_reset``, with ``lost_frames`` set to the frames flushed
 =====================  ==================================================================
+
+``ev_frame_resent`` follows the FRAMES_RESENT rule of :doc:`registers`. Every D and FCT END
+is marked on ``tx_frame_end``, and ``sdl_rtx_resent`` keeps the D numbers of the marked ENDs
+between the output stage and the lanes, in order, in a FIFO of 16 entries (8 in the small
+build). The ENDs that ``frame_end_sent`` reports take their numbers from the head of the
+FIFO. A number that follows the last first close is a new first close, and one within the 64
+numbers up to it is counted. ``mask_change`` empties the FIFO, because every END still in it
+is dropped with the output stage, the gearbox queue or the recalled column, and
+``dll_reset`` also restarts the numbering.
 
 Latency
 -------

@@ -125,9 +125,9 @@ module sdl_codec
   // MULTI-LANE LAYER
   sdl_word_t [DP-1:0] link_tx_words;
   logic [DP-1:0] link_tx_valid;
-  logic [DP-1:0] link_tx_resend_end;
+  logic [DP-1:0] link_tx_frame_end;
   logic link_tx_ready;
-  logic [EV_COUNT_W-1:0] resend_end_sent;
+  logic [EV_COUNT_W-1:0] frame_end_sent;
   logic mask_change;
   sdl_word_t [DP-1:0] link_rx_words;
   logic [DP-1:0] link_rx_valid;
@@ -140,29 +140,29 @@ module sdl_codec
   sdl_mlane #(
       .CFG(CFG)
   ) u_mlane (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .tx_strobe      (tx_strobe),
-      .lane_tx_word   (lane_tx_word),
-      .dll_fresh      (dll_fresh),
-      .lane_rx_word   (lane_rx_word),
-      .lane_rx_valid  (lane_rx_valid),
-      .lane_rx_err    (lane_rx_err),
-      .lane_stat      (lane_stat),
-      .tx_words       (link_tx_words),
-      .tx_valid       (link_tx_valid),
-      .tx_resend_end  (link_tx_resend_end),
-      .tx_ready       (link_tx_ready),
-      .mask_change    (mask_change),
-      .resend_end_sent(resend_end_sent),
-      .rx_words       (link_rx_words),
-      .rx_valid       (link_rx_valid),
-      .rx_err         (link_rx_err),
-      .frame_accepted (frame_accepted),
-      .link_up        (link_up),
-      .dll_reset      (dll_reset),
-      .link_restart   (link_restart),
-      .stat           (link_stat)
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .tx_strobe     (tx_strobe),
+      .lane_tx_word  (lane_tx_word),
+      .dll_fresh     (dll_fresh),
+      .lane_rx_word  (lane_rx_word),
+      .lane_rx_valid (lane_rx_valid),
+      .lane_rx_err   (lane_rx_err),
+      .lane_stat     (lane_stat),
+      .tx_words      (link_tx_words),
+      .tx_valid      (link_tx_valid),
+      .tx_frame_end  (link_tx_frame_end),
+      .tx_ready      (link_tx_ready),
+      .mask_change   (mask_change),
+      .frame_end_sent(frame_end_sent),
+      .rx_words      (link_rx_words),
+      .rx_valid      (link_rx_valid),
+      .rx_err        (link_rx_err),
+      .frame_accepted(frame_accepted),
+      .link_up       (link_up),
+      .dll_reset     (dll_reset),
+      .link_restart  (link_restart),
+      .stat          (link_stat)
   );
 
   // DATA LINK LAYER
@@ -206,10 +206,10 @@ module sdl_codec
       .rst_n             (core_rst_n),
       .tx_words          (link_tx_words),
       .tx_valid          (link_tx_valid),
-      .tx_resend_end     (link_tx_resend_end),
+      .tx_frame_end      (link_tx_frame_end),
       .tx_ready          (link_tx_ready),
       .mask_change       (mask_change),
-      .resend_end_sent   (resend_end_sent),
+      .frame_end_sent    (frame_end_sent),
       .link_up           (link_up),
       .dll_reset         (dll_reset),
       .grant             (grant),

@@ -21,10 +21,10 @@ module sdl_mlane
     // TRANSMIT STREAM
     input  sdl_word_t [        DP-1:0] tx_words,
     input  logic      [        DP-1:0] tx_valid,
-    input  logic      [        DP-1:0] tx_resend_end,   // words counted when placed on the lanes
+    input  logic      [        DP-1:0] tx_frame_end,   // words counted when placed on the lanes
     output logic                       tx_ready,
     output logic                       mask_change,
-    output logic      [EV_COUNT_W-1:0] resend_end_sent,
+    output logic      [EV_COUNT_W-1:0] frame_end_sent,
 
     // RECEIVE STREAM
     output sdl_word_t [DP-1:0] rx_words,
@@ -85,19 +85,19 @@ module sdl_mlane
   sdl_mlane_tx #(
       .CFG(CFG)
   ) u_tx (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tx_words       (tx_words),
-      .tx_valid       (tx_valid),
-      .tx_resend_end  (tx_resend_end),
-      .tx_ready       (tx_ready),
-      .lane_active    (lane_active),
-      .tx_mask        (tx_mask),
-      .tx_mask_next   (tx_mask_next),
-      .mask_update    (mask_update),
-      .tx_strobe      (tx_strobe),
-      .lane_tx_word   (lane_tx_word),
-      .resend_end_sent(resend_end_sent)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tx_words      (tx_words),
+      .tx_valid      (tx_valid),
+      .tx_frame_end  (tx_frame_end),
+      .tx_ready      (tx_ready),
+      .lane_active   (lane_active),
+      .tx_mask       (tx_mask),
+      .tx_mask_next  (tx_mask_next),
+      .mask_update   (mask_update),
+      .tx_strobe     (tx_strobe),
+      .lane_tx_word  (lane_tx_word),
+      .frame_end_sent(frame_end_sent)
   );
 
   // RECEIVE

@@ -10,7 +10,7 @@ module sdl_mlane_tx
     input  logic                       rst_n,
     input  sdl_word_t [        DP-1:0] tx_words,
     input  logic      [        DP-1:0] tx_valid,
-    input  logic      [        DP-1:0] tx_resend_end,
+    input  logic      [        DP-1:0] tx_frame_end,
     output logic                       tx_ready,
     input  logic      [        NL-1:0] lane_active,
     input  logic      [        NL-1:0] tx_mask,
@@ -18,7 +18,7 @@ module sdl_mlane_tx
     input  logic                       mask_update,
     output logic                       tx_strobe,
     output sdl_word_t [        NL-1:0] lane_tx_word,
-    output logic      [EV_COUNT_W-1:0] resend_end_sent
+    output logic      [EV_COUNT_W-1:0] frame_end_sent
 );
 
   // PARAMETERS
@@ -240,7 +240,7 @@ module sdl_mlane_tx
     end
   end
 
-  // RESEND END MARKS
+  // FRAME END MARKS
   // Marks travel with their words through the queue and the column, so an END dropped at a
   // mask change or by a recall is not counted as sent.
   logic [ QUEUE_WORDS-1:0] queue_mark;
@@ -251,7 +251,7 @@ module sdl_mlane_tx
   logic [          DP-1:0] beat_mark;
 
   always_comb begin
-    beat_mark = tx_ready ? tx_resend_end & tx_valid : '0;
+    beat_mark = tx_ready ? tx_frame_end & tx_valid : '0;
     beat_mark_placed = MERGED_WORDS'(beat_mark) << count;
     for (int j = 0; j < MERGED_WORDS; j++) begin
       merged_mark[j] = beat_mark_placed[j];
@@ -279,7 +279,7 @@ module sdl_mlane_tx
     end
   end
 
-  assign resend_end_sent = tx_strobe && !recall ? column_marks_q : '0;
+  assign frame_end_sent = tx_strobe && !recall ? column_marks_q : '0;
 
   // COLUMN OUTPUT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -376,19 +376,20 @@ module sdl_mlane_tx
     tx_strobe && flight_data && !recall |-> (flight_mask & ~lane_active) == '0)
   else $error("sdl_mlane_tx: data column sent while a lane of its mask left Active");
 
-  a_resend_mark_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (tx_resend_end & ~tx_valid) == '0)
-  else $error("sdl_mlane_tx: resend mark on an empty word slot");
+  a_end_mark_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (tx_frame_end & ~tx_valid) == '0)
+  else $error("sdl_mlane_tx: END mark on an empty word slot");
 
-  // Every END of a D frame follows its own start word, so a column holds at most one in two.
-  a_resend_marks_per_column :
+  // Every END of a D or FCT frame follows its own start word, so a column holds at most one
+  // in two.
+  a_end_marks_per_column :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(column_marks) <= (NL + 1) / 2)
-  else $error("sdl_mlane_tx: more resent frame ENDs than a column can hold");
+  else $error("sdl_mlane_tx: more marked ENDs than a column can hold");
 
-  a_resend_sent_at_strobe :
+  a_end_sent_at_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
-    resend_end_sent != '0 |-> tx_strobe && flight_data && !recall)
-  else $error("sdl_mlane_tx: resent frame END counted outside a data column");
+    frame_end_sent != '0 |-> tx_strobe && flight_data && !recall)
+  else $error("sdl_mlane_tx: marked END counted outside a data column");
 
   a_cc_next :
   assert property (@(posedge clk) disable iff (!rst_n)

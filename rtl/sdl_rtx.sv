@@ -14,10 +14,10 @@ module sdl_rtx
     // multi-lane
     output sdl_word_t [        DP-1:0] tx_words,
     output logic      [        DP-1:0] tx_valid,
-    output logic      [        DP-1:0] tx_resend_end,    // END word of a resent frame
+    output logic      [        DP-1:0] tx_frame_end,    // END word of a D or FCT frame
     input  logic                       tx_ready,
     input  logic                       mask_change,
-    input  logic      [EV_COUNT_W-1:0] resend_end_sent,  // such ENDs placed on the lanes
+    input  logic      [EV_COUNT_W-1:0] frame_end_sent,  // such ENDs placed on the lanes
     input  logic                       link_up,
     input  logic                       dll_reset,
 
@@ -97,7 +97,7 @@ module sdl_rtx
   // SCHEDULER TO BEAT ASSEMBLY
   sdl_word_t       [      DP-1:0] main_words;
   logic            [      DP-1:0] main_valid;
-  logic            [      DP-1:0] main_resend_end;
+  logic            [      DP-1:0] main_frame_end;
   logic                           align_pending;
   logic                           full_cond;
   logic                           bcast_nest_ok;
@@ -133,7 +133,7 @@ module sdl_rtx
       .nack_pol          (nack_rx.pol),
       .main_words        (main_words),
       .main_valid        (main_valid),
-      .main_resend_end   (main_resend_end),
+      .main_frame_end    (main_frame_end),
       .align_pending     (align_pending),
       .full_cond         (full_cond),
       .bcast_nest_ok     (bcast_nest_ok),
@@ -162,7 +162,7 @@ module sdl_rtx
       .b_busy            (b_busy),
       .b_wait_full       (b_wait_full),
       .b_outstanding     (b_outstanding),
-      .resend_end_sent   (resend_end_sent),
+      .frame_end_sent    (frame_end_sent),
       .ev                (ev)
   );
 
@@ -170,31 +170,31 @@ module sdl_rtx
   sdl_rtx_beat #(
       .CFG(CFG)
   ) u_beat (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tx_words       (tx_words),
-      .tx_valid       (tx_valid),
-      .tx_resend_end  (tx_resend_end),
-      .tx_ready       (tx_ready),
-      .mask_change    (mask_change),
-      .link_up        (link_up),
-      .dll_reset      (dll_reset),
-      .ack_req        (ack_req),
-      .ack_sent       (ack_sent),
-      .abort          (abort),
-      .align_pending  (align_pending),
-      .full_cond      (full_cond),
-      .bcast_nest_ok  (bcast_nest_ok),
-      .main_words     (main_words),
-      .main_valid     (main_valid),
-      .main_resend_end(main_resend_end),
-      .load           (load),
-      .main_count     (main_count),
-      .full_sent      (full_sent),
-      .bw_words       (bw_words),
-      .bw_count       (bw_count),
-      .bw_phase       (bw_phase),
-      .bw_pop         (bw_pop)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tx_words      (tx_words),
+      .tx_valid      (tx_valid),
+      .tx_frame_end  (tx_frame_end),
+      .tx_ready      (tx_ready),
+      .mask_change   (mask_change),
+      .link_up       (link_up),
+      .dll_reset     (dll_reset),
+      .ack_req       (ack_req),
+      .ack_sent      (ack_sent),
+      .abort         (abort),
+      .align_pending (align_pending),
+      .full_cond     (full_cond),
+      .bcast_nest_ok (bcast_nest_ok),
+      .main_words    (main_words),
+      .main_valid    (main_valid),
+      .main_frame_end(main_frame_end),
+      .load          (load),
+      .main_count    (main_count),
+      .full_sent     (full_sent),
+      .bw_words      (bw_words),
+      .bw_count      (bw_count),
+      .bw_phase      (bw_phase),
+      .bw_pop        (bw_pop)
   );
 
   // DATA AND FCT RETRY

@@ -13,7 +13,7 @@ module sdl_rtx_beat
     // multi-lane layer
     output sdl_word_t [DP-1:0] tx_words,
     output logic      [DP-1:0] tx_valid,
-    output logic      [DP-1:0] tx_resend_end,
+    output logic      [DP-1:0] tx_frame_end,
     input  logic               tx_ready,
     input  logic               mask_change,
     input  logic               link_up,
@@ -27,10 +27,10 @@ module sdl_rtx_beat
     input  logic                    abort,
     input  logic                    align_pending,
     input  logic                    full_cond,
-    input  logic                    bcast_nest_ok,    // a broadcast frame may start here
+    input  logic                    bcast_nest_ok,   // a broadcast frame may start here
     input  sdl_word_t [     DP-1:0] main_words,
     input  logic      [     DP-1:0] main_valid,
-    input  logic      [     DP-1:0] main_resend_end,
+    input  logic      [     DP-1:0] main_frame_end,
     output logic                    load,
     output logic      [COUNT_W-1:0] main_count,
     output logic                    full_sent,
@@ -70,8 +70,8 @@ module sdl_rtx_beat
   logic      [COUNT_W-1:0] n_total;
   sdl_word_t [     DP-1:0] beat_words;
   logic      [     DP-1:0] beat_valid;
-  logic      [     DP-1:0] beat_resend_end;
-  sdl_word_t               single_word     [3];
+  logic      [     DP-1:0] beat_frame_end;
+  sdl_word_t               single_word    [3];
   logic      [COUNT_W-1:0] nack_pos;
   logic      [COUNT_W-1:0] ack_pos;
   logic      [COUNT_W-1:0] full_pos;
@@ -158,7 +158,7 @@ module sdl_rtx_beat
       b_index = IDX_W'(j - 32'(n_single));
       m_index = IDX_W'(j - 32'(n_single) - 32'(n_bcast));
       beat_valid[j] = j < int'(n_total);
-      beat_resend_end[j] = 1'b0;
+      beat_frame_end[j] = 1'b0;
       if (nack_sel && j == int'(nack_pos)) begin
         beat_words[j] = single_word[0];
       end else if ((ack_d_sel || ack_b_sel) && j == int'(ack_pos)) begin
@@ -169,7 +169,7 @@ module sdl_rtx_beat
         beat_words[j] = bw_words[b_index];
       end else begin
         beat_words[j] = main_words[m_index];
-        beat_resend_end[j] = beat_valid[j] && main_resend_end[m_index];
+        beat_frame_end[j] = beat_valid[j] && main_frame_end[m_index];
       end
     end
   end
@@ -191,7 +191,7 @@ module sdl_rtx_beat
       .rst_n(rst_n),
       .tx_words(tx_words),
       .tx_valid(tx_valid),
-      .tx_resend_end(tx_resend_end),
+      .tx_frame_end(tx_frame_end),
       .tx_ready(tx_ready),
       .mask_change(mask_change),
       .link_up(link_up),
@@ -199,7 +199,7 @@ module sdl_rtx_beat
       .load(load),
       .beat_words(beat_words),
       .beat_valid(beat_valid),
-      .beat_resend_end(beat_resend_end),
+      .beat_frame_end(beat_frame_end),
       .beat_total(n_total),
       .room(out_room),
       .nack_sel(nack_sel),

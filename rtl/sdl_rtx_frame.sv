@@ -44,7 +44,7 @@ module sdl_rtx_frame
     // beat assembly
     output sdl_word_t [DP-1:0] main_words,
     output logic      [DP-1:0] main_valid,
-    output logic      [DP-1:0] main_resend_end,  // END word of a resent frame
+    output logic      [DP-1:0] main_frame_end,  // END word of a D or FCT frame
     output logic               align_pending,
     output logic               full_cond,
     output logic               bcast_nest_ok,
@@ -82,8 +82,8 @@ module sdl_rtx_frame
     input logic             b_wait_full,
     input logic [SEQ_W-1:0] b_outstanding,
 
-    // resent frames whose END word the multi-lane layer placed on the lanes
-    input logic [EV_COUNT_W-1:0] resend_end_sent,
+    // marked END words that the multi-lane layer placed on the lanes
+    input logic [EV_COUNT_W-1:0] frame_end_sent,
 
     output sdl_rtx_ev_t ev
 );
@@ -266,7 +266,7 @@ module sdl_rtx_frame
       main_end[k] = 1'b0;
       main_take[k] = 1'b0;
       main_resend[k] = 1'b0;
-      main_resend_end[k] = 1'b0;
+      main_frame_end[k] = 1'b0;
       if (state.resend) begin
         source_ok   = 32'(rs_count) > source_index;
         source_word = rs_words[source_index[IDX_W-1:0]];
@@ -307,7 +307,7 @@ module sdl_rtx_frame
             main_words[k] = cw_word(CW_END, state.crc);
             main_valid[k] = 1'b1;
             main_end[k] = 1'b1;
-            main_resend_end[k] = state.resend;
+            main_frame_end[k] = state.kind != FK_SIF;
             state.phase = PH_NONE;
           end
         endcase
@@ -517,6 +517,25 @@ module sdl_rtx_frame
     end
   end
 
+  // FRAMES RESENT ON THE LANES
+  logic                  end_marked;
+  logic [EV_COUNT_W-1:0] frames_resent;
+
+  assign end_marked = load && end_taken && end_state.kind != FK_SIF;
+
+  sdl_rtx_resent #(
+      .CFG(CFG)
+  ) u_resent (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (end_marked),
+      .push_seq    (end_state.seq),
+      .end_sent    (frame_end_sent),
+      .drop        (mask_change),
+      .restart     (dll_reset),
+      .resent_count(frames_resent)
+  );
+
   // EVENTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -524,7 +543,7 @@ module sdl_rtx_frame
     end else begin
       ev.ev_nack_rx <= nack_valid;
       ev.ev_episode <= nack_act && !dll_reset;
-      ev.ev_frame_resent <= resend_end_sent;
+      ev.ev_frame_resent <= frames_resent;
       ev.ev_full_tx <= full_sent;
       ev.ev_lost_valid <= dll_reset;
       ev.lost_frames <= dll_reset ? d_outstanding + b_outstanding : '0;
@@ -569,9 +588,9 @@ module sdl_rtx_frame
   assert property (@(posedge clk) disable iff (!rst_n) $countones(main_end) <= 1)
   else $error("sdl_rtx_frame: two END words in one main beat");
 
-  a_resend_end_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) (main_resend_end & ~main_end) == '0)
-  else $error("sdl_rtx_frame: resend mark on a word that is not an END");
+  a_frame_end_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) (main_frame_end & ~main_end) == '0)
+  else $error("sdl_rtx_frame: END mark on a word that is not an END");
 
   a_sif_after_bcast :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,7 +12,7 @@ module sdl_rtx_out
     // multi-lane layer
     output sdl_word_t [DP-1:0] tx_words,
     output logic      [DP-1:0] tx_valid,
-    output logic      [DP-1:0] tx_resend_end,
+    output logic      [DP-1:0] tx_frame_end,
     input  logic               tx_ready,
     input  logic               mask_change,
     input  logic               link_up,
@@ -22,7 +22,7 @@ module sdl_rtx_out
     input  logic                   load,
     input  sdl_word_t [    DP-1:0] beat_words,
     input  logic      [    DP-1:0] beat_valid,
-    input  logic      [    DP-1:0] beat_resend_end,
+    input  logic      [    DP-1:0] beat_frame_end,
     input  logic      [BEAT_W-1:0] beat_total,
     output logic                   room,
 
@@ -50,7 +50,7 @@ module sdl_rtx_out
   // tx_ready.
   sdl_word_t [DP-1:0] out_words[2];
   logic [DP-1:0] out_valid[2];
-  logic [DP-1:0] out_resend_end[2];
+  logic [DP-1:0] out_frame_end[2];
   logic out_rd;
   logic [1:0] out_count;
   logic out_pop;
@@ -58,7 +58,7 @@ module sdl_rtx_out
 
   assign tx_words = out_words[out_rd];
   assign tx_valid = out_count != 2'd0 ? out_valid[out_rd] : '0;
-  assign tx_resend_end = out_count != 2'd0 ? out_resend_end[out_rd] : '0;
+  assign tx_frame_end = out_count != 2'd0 ? out_frame_end[out_rd] : '0;
   assign out_pop = tx_ready && out_count != 2'd0;
   assign out_wr_index = out_rd ^ (out_count != 2'd0);
   assign room = out_count != 2'd2;
@@ -91,8 +91,8 @@ module sdl_rtx_out
       out_count <= '0;
       out_valid[0] <= '0;
       out_valid[1] <= '0;
-      out_resend_end[0] <= '0;
-      out_resend_end[1] <= '0;
+      out_frame_end[0] <= '0;
+      out_frame_end[1] <= '0;
       ack_gap <= GAP_MAX;
       nack_gap <= GAP_MAX;
       full_gap <= GAP_MAX;
@@ -121,7 +121,7 @@ module sdl_rtx_out
       end
       if (load) begin
         out_valid[out_wr_index] <= beat_valid;
-        out_resend_end[out_wr_index] <= beat_resend_end;
+        out_frame_end[out_wr_index] <= beat_frame_end;
         ack_gap <= gap_after(ack_gap, ack_sel, ack_pos, beat_total);
         nack_gap <= gap_after(nack_gap, nack_sel, nack_pos, beat_total);
         full_gap <= gap_after(full_gap, full_sel, full_pos, beat_total);
@@ -158,9 +158,9 @@ module sdl_rtx_out
   ))
   else $error("sdl_rtx_out: offered beat changed before it was taken");
 
-  a_resend_end_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (tx_resend_end & ~tx_valid) == '0)
-  else $error("sdl_rtx_out: resend mark on an empty word slot");
+  a_frame_end_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (tx_frame_end & ~tx_valid) == '0)
+  else $error("sdl_rtx_out: END mark on an empty word slot");
 
   a_out_count :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2)

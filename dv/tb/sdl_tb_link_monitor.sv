@@ -314,6 +314,7 @@ module sdl_tb_link_monitor #(
         if (open_param[15:11] != 0)
           fault($sformatf("SDF p %04x has nonzero spare bits", open_param));
         kind = classify(seq, last_d);
+        trace($sformatf("data END %0d, %s", seq, kind == 0 ? "new" : kind == 1 ? "again" : "jump"));
         if (kind == 0) begin
           last_d = seq;
           data_new++;
@@ -346,6 +347,7 @@ module sdl_tb_link_monitor #(
         if (open_words != 0) fault("FCT frame with payload");
         if (mult == 0) fault("FCT with multiplier 0");
         kind = classify(seq, last_d);
+        trace($sformatf("FCT END %0d, %s", seq, kind == 0 ? "new" : kind == 1 ? "again" : "jump"));
         if (kind == 0) begin
           last_d = seq;
           fct_new++;
@@ -636,7 +638,12 @@ module sdl_tb_link_monitor #(
     end
     if (abort_seen) begin
       aborts++;
-      trace($sformatf("abort, %0d payload words", open_kind == OPEN_DATA ? open_words : 0));
+      trace($sformatf(
+            "abort, %s frame open (p %04x, %0d payload words)",
+            open_kind.name(),
+            open_param,
+            open_kind == OPEN_DATA ? open_words : 0
+            ));
       abort_payload_words.push_back(open_kind == OPEN_DATA ? open_words : 0);
       abort_times.push_back(edge_before);
       open_kind = OPEN_NONE;

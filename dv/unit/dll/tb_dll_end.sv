@@ -62,14 +62,14 @@ module tb_dll_end
   logic bc_exit;
   logic [MAX_VCS-1:0][31:0] taken;
   logic [MAX_VCS-1:0][31:0] credit;
-  logic [DP-1:0] tx_resend_end;
-  logic [EV_COUNT_W-1:0] resend_end_sent;
+  logic [DP-1:0] tx_frame_end;
+  logic [EV_COUNT_W-1:0] frame_end_sent;
 
-  // The channel takes words at the handshake, so that is where a resent frame's END is sent.
+  // The channel takes words at the handshake, so that is where a marked END is sent.
   always_comb begin
-    resend_end_sent = '0;
+    frame_end_sent = '0;
     for (int j = 0; j < DP; j++) begin
-      resend_end_sent += EV_COUNT_W'(tx_ready && tx_valid[j] && tx_resend_end[j]);
+      frame_end_sent += EV_COUNT_W'(tx_ready && tx_valid[j] && tx_frame_end[j]);
     end
   end
 
@@ -81,10 +81,10 @@ module tb_dll_end
       .rst_n(rst_n),
       .tx_words(tx_words),
       .tx_valid(tx_valid),
-      .tx_resend_end(tx_resend_end),
+      .tx_frame_end(tx_frame_end),
       .tx_ready(tx_ready),
       .mask_change(mask_change),
-      .resend_end_sent(resend_end_sent),
+      .frame_end_sent(frame_end_sent),
       .link_up(link_up),
       .dll_reset(dll_reset),
       .grant(grant),
