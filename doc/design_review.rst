@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and got only
 the requirements and the plan. They worked concrete cases through it and reported the
 faults they could show. A second reading of the plan against the requirements added
-cases R2-1 to R2-5. The plan was fixed in each case as the table says.
+cases R2-1 to R2-5, and a comparison of the specification with the receiver added R3-1.
+The plan was fixed in each case as the table says.
 
 The last column names the test or run that covers each case. A covering test that fails
 is listed in :doc:`known_issues`.
@@ -158,12 +159,25 @@ is listed in :doc:`known_issues`.
        error-free link.
      - requirement miss
      - No broadcast is placed between SIF and its END. This delays a broadcast by one
-       word at most.
+       word at most. A receiver that finds an SBF inside an idle frame treats it as a
+       framing error.
      - assertion ``a_no_bcast_in_sif`` in ``sdl_rtx``, active in every test, ``clean`` and
-       ``positions_bc`` (``make test-dll``), and ``bc_idle`` (``make test-large``, zero
-       episodes)
+       ``positions_bc`` (``make test-dll``), ``bc_idle`` (``make test-large``, zero
+       episodes), and ``bc_nest_rx`` (``make test-dll``, a broadcast built by the testbench
+       inside an FCT frame and inside an idle frame)
+   * - R3-1
+     - The plan repeats NACK on each old-polarity start word during an episode, and it also
+       acts on start word parameters only after the END check. The polarity is such a
+       parameter, so the two rules cannot both hold.
+     - rule conflict
+     - NACK is repeated at the END of each complete old-polarity frame, after its CRC
+       check. A lost NACK is then answered one frame later at most. The retry target
+       was measured with this rule.
+     - ``lost_nack`` (``make test-dll``) and ``retry_lost_nack`` (``make test-top``,
+       ``make test-large``)
 
 Every case that a simulation can show also has a cover point in the top-level testbench,
 named after its id (``dr1_align_error`` to ``dr10_credit_exhausted`` and
 ``r2_1_outage_after_fresh_link`` to ``r2_5_bc_during_idle_frame``), and ``make coverage``
-fails when one of them is never hit. DR-11 is a timing case and has none.
+fails when one of them is never hit. DR-11 is a timing case and has none, and R3-1 shares
+the cover point ``lost_nack``.

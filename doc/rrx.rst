@@ -247,11 +247,9 @@ Choices
 
 The specification leaves these points open, and the unit settles them as follows.
 
-- NACK is repeated after each complete frame of the old polarity rather than at its start
-  word, as in the retry protocol models, and the 16-word gap is left to ``sdl_rtx``.
+- The 16-word gap between NACK repeats is left to ``sdl_rtx``.
 - A good broadcast of the new polarity ends an episode like any other frame.
-- A data frame with no payload words is accepted, and a broadcast nested in an FCT frame is
-  accepted, although ``sdl_rtx`` sends neither.
+- A data frame with no payload words is accepted, although ``sdl_rtx`` never sends one.
 - ``link_restart`` is counted as a code error, because the event struct has no field of its
   own for it.
 - ``dll_reset`` discards committed words that have not drained yet.

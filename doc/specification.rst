@@ -236,8 +236,7 @@ Frames
      - never nested
    * - broadcast
      - SBF, 2 payload words (8 bytes), END
-     - sent between frames or between two words of a data frame, never inside an FCT or
-       idle frame; accepted between any two words
+     - between frames, or between two words of a data or FCT frame
    * - flow-control token (FCT)
      - SFCT, END
      - never nested
@@ -246,10 +245,14 @@ Frames
      - never nested
 
 ACK, NACK, FULL, IDLE and ALIGN words can appear between any two words, also inside a
-frame, and a frame's CRC and word count skip them. The transmitter keeps broadcast frames
-out of FCT and idle frames because a new-polarity broadcast inside an old-polarity FCT
-would end the far end's retry wait before the FCT closes. Frames and packets are independent, so
-a data frame can end one packet and start the next.
+frame, and a frame's CRC and word count skip them. A broadcast frame nested in a data or
+FCT frame is skipped in the same way. An SBF inside an idle frame or inside another
+broadcast frame is a framing error, because SIF names the last B number sent before it and
+a broadcast accepted before the idle frame's END would put the receiver one number ahead.
+A transmitter may nest less than this. ``sdl_rtx`` nests broadcasts only in data frames,
+because a new-polarity broadcast inside an old-polarity FCT would end the far end's retry
+wait before the FCT closes. Frames and packets are independent, so a data frame can end one
+packet and start the next.
 
 The CRC-16 is x^16 + x^12 + x^5 + 1 (``1021``), starting from all ones, fed most
 significant bit first over the start word's ``p`` and then each payload word as the
@@ -281,13 +284,16 @@ Retry
 The retry layer recovers any error without timeouts.
 
 - An error is a code or disparity error, a CRC-16 or CRC-8 error, a sequence error, a
-  framing error (END with no frame open, a start word inside a frame, or more than 64
+  framing error (END with no frame open, a start word inside a frame, an SBF inside an
+  idle or broadcast frame, a payload word in an FCT or idle frame, or more than 64
   payload words) or a stripe error from the multi-lane layer.
 - On an error the receiver flips its expected polarity and sends NACK with the new
   polarity and the last accepted D number. Until a frame of the new polarity arrives, it
-  drops every frame and repeats NACK on each old-polarity frame start, with at least 16
-  words between repeats. Further errors in that time start no new episode, so a lost NACK
-  is recovered and one error causes exactly one retry episode.
+  drops every frame and repeats NACK at the END of each complete old-polarity frame, once
+  the END has passed its CRC check, with at least 16 words between repeats. The repeat
+  waits for the END because the polarity is a start word parameter. Further errors in that
+  time start no new episode, so a lost NACK is recovered and one error causes exactly one
+  retry episode.
 - A NACK whose polarity differs from the transmitter's flips its polarity, releases D
   frames up to the NACK's number, aborts the data frame in progress and starts a resend
   with an ALIGN column. A NACK of the current polarity is ignored.

@@ -553,6 +553,38 @@
       "lost_frame": case_lost_frame();
       "line_rate": case_line_rate();
       "link_restart": case_link_restart();
+      "bc_nest_rx": case_bc_nest_rx();
       default: found = 1'b0;
     endcase
+  endtask
+
+  // BROADCAST NESTED AT THE RECEIVER
+  // A broadcast frame built by the channel, with a number that B already holds, follows the
+  // start word of an FCT frame and of an idle frame on A's stream. Inside the FCT frame it is
+  // dropped as a duplicate, with no error and no episode. Inside the idle frame the SBF is a
+  // framing error that drops the idle frame, so its END then finds no frame open, a second
+  // framing error in the same episode.
+  task automatic case_bc_nest_rx();
+    int unsigned errors_before;
+    endless_traffic();
+    knobs_a.source_pct = 8'd5;
+    knobs_b.source_pct = 8'd5;
+    knobs_a.bc_pct = 8'd5;
+    knobs_b.bc_pct = 8'd5;
+    start();
+    wait_cycles(300);
+    for (int i = 0; i < 4; i++) begin
+      errors_before = frame_errors_b;
+      inject(1, fault_at(FK_FCT, 0, FA_NEST_BC, cycle), '0, 0, "broadcast nested in an FCT frame");
+      if (frame_errors_b != errors_before)
+        tb_error($sformatf("broadcast nested in an FCT frame: %0d framing errors at B, expected none",
+                           frame_errors_b - errors_before));
+      errors_before = frame_errors_b;
+      inject(1, fault_at(FK_IDLE, 0, FA_NEST_BC, cycle), '0, 1, "broadcast nested in an idle frame");
+      if (frame_errors_b != errors_before + 2)
+        tb_error($sformatf("broadcast nested in an idle frame: %0d framing errors at B, expected 2",
+                           frame_errors_b - errors_before));
+    end
+    stop_sources();
+    finish();
   endtask

@@ -71,6 +71,7 @@ module tb_dll_channel
   logic [15:0] bc_crc;
   logic detect_outer;
   logic detect_bc;
+  logic [SEQ_W-1:0] last_sbf_seq;
 
   // FAULT STATE
   int unsigned active;
@@ -146,6 +147,7 @@ module tb_dll_channel
           bc_open = 1'b1;
           bc_words = 0;
           bc_crc = ref_crc16(16'hFFFF, {20'h0, param}, 16);
+          last_sbf_seq = param[SEQ_W-1:0];
           detect_bc = 1'b0;
           kind = FK_BC;
         end
@@ -204,6 +206,34 @@ module tb_dll_channel
     if (f.kind != kind) return 0;
     if (kind inside {FK_ACK, FK_NACK, FK_FULL, FK_ALIGN}) return 1;
     return f.position == pos;
+  endfunction
+
+  // NESTED BROADCAST
+  // A broadcast frame with the polarity of the start word in front of it and a number four
+  // behind the last SBF sent. With at most four broadcasts unacknowledged, that number is
+  // always a duplicate at the far end, so the frame is dropped there unless its place in
+  // the stream is an error.
+  function automatic void push_nested_bc(input logic pol, input entry_t start);
+    entry_t e;
+    logic [15:0] param;
+    logic [15:0] crc;
+    sdl_word_t w;
+    e = start;
+    e.err = 1'b0;
+    e.detect = 1'b0;
+    param = {1'b0, 7'h0, pol, SEQ_W'(last_sbf_seq - SEQ_W'(4))};
+    crc = ref_crc16(16'hFFFF, {20'h0, param}, 16);
+    e.word = cw_word(CW_SBF, param);
+    queue.push_back(e);
+    for (int i = 0; i < 2; i++) begin
+      w.k = 4'h0;
+      w.data = 32'hB0C0_5E00 + 32'(i);
+      crc = ref_crc16(crc, w, 36);
+      e.word = w;
+      queue.push_back(e);
+    end
+    e.word = cw_word(CW_END, crc);
+    queue.push_back(e);
   endfunction
 
   // One word into the channel, through the fault matcher.
@@ -290,6 +320,11 @@ module tb_dll_channel
           e.err = 1'b1;
           e.detect = 1'b1;
         end
+        FA_NEST_BC: begin
+          queue.push_back(e);
+          push_nested_bc(w.data[23], e);
+          return;
+        end
         default: return;
       endcase
     end
@@ -308,6 +343,7 @@ module tb_dll_channel
       queue.delete();
       rng = mix64({32'hc4a77e1, knobs.seed});
       ready_q <= 1'b0;
+      last_sbf_seq = '1;
       rx_words <= '0;
       rx_valid_q <= '0;
       rx_err <= '0;

@@ -105,7 +105,8 @@ package tb_dll_pkg;
   typedef enum logic [1:0] {
     FA_FLIP,  // one bit of the data, or of the parameter field of a control word
     FA_ERR,   // error word, as after a code or disparity error
-    FA_DROP   // word lost
+    FA_DROP,  // word lost
+    FA_NEST_BC  // a broadcast frame built here follows the start word, see tb_dll_channel
   } fault_action_e;
 
   typedef struct packed {

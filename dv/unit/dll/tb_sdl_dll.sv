@@ -327,6 +327,7 @@ module tb_sdl_dll;
   int unsigned episodes_rtx_b;
   int unsigned exits_a;
   int unsigned exits_b;
+  int unsigned frame_errors_b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,6 +337,7 @@ module tb_sdl_dll;
       episodes_rtx_b <= 0;
       exits_a <= 0;
       exits_b <= 0;
+      frame_errors_b <= 0;
     end else begin
       if (rrx_ev_a.ev_episode) episodes_rrx_a <= episodes_rrx_a + 1;
       if (rrx_ev_b.ev_episode) episodes_rrx_b <= episodes_rrx_b + 1;
@@ -343,6 +345,7 @@ module tb_sdl_dll;
       if (rtx_ev_b.ev_episode) episodes_rtx_b <= episodes_rtx_b + 1;
       if (end_a.bc_exit) exits_a <= exits_a + 1;
       if (end_b.bc_exit) exits_b <= exits_b + 1;
+      frame_errors_b <= frame_errors_b + 32'(rrx_ev_b.ev_frame_err);
       if (dll_reset) begin
         exits_a <= 0;
         exits_b <= 0;
