@@ -56,10 +56,10 @@ Not yet tested
 - The new management checks (``pprot``, ``credit_violation``, ``same_cycle``,
   ``slot_mask_write``) have not been made to fail once on a wrong expectation, apart from
   the slot mask check, which killed mutant m27.
-- ``frame_counts`` (large build, exact FRAMES_OK and FRAMES_RESENT against the wire)
-  fails and stands in the known-failure list of the large build. FRAMES_RESENT reads 207
-  at end a against 197 data and FCT frames sent again on the wire (seed 63). We take it to
-  be the overcount listed for ``sdl_mgmt`` below, but it was not traced frame by frame.
+- The two-lane stall case of the ``sdl_mlane`` receive unit testbench, which shows that
+  two stripe errors in one cycle give one STRIPE_ERR step, finds the cycle of the two
+  stalls from the internal ``stall`` vector of ``sdl_mlane_rx``. STRIPE_ERR itself is not
+  read in that case, and no top-level test places two stripe errors in one cycle.
 - ``make coverage`` is not part of CI, because its instrumented builds cost about twice
   the plain ones and CI is already over its aim. Its one measurement (lines 99.2 %,
   branches 98.9 % of ``rtl/``) ran the suites by hand, before the ppm, management and
@@ -110,9 +110,7 @@ Weaknesses found by reasoning or by unit harnesses
 - ``sdl_rtx``: FULL is also sent while the main stream idles with less than 64 words of
   retry space free and a D frame unacknowledged, even when no VC has data waiting,
   because ``sdl_rtx`` cannot see data that ``sdl_mac`` does not grant. Broadcast frames
-  are never nested inside FCT or idle frames, which is narrower than the nesting rule.
-- ``sdl_rrx``: NACK is repeated at the END of each old-polarity frame, once its start
-  word's parameters have passed the CRC, not at the start word itself.
+  are never nested inside FCT frames, which the specification allows.
 - ``sdl_lane``: a PHY that delivers constant data with ``rx_clk`` running during the
   handshake states is ended only by the initialization timeout (checked by
   ``t_constant_handshake``, ``make test-lane``).
@@ -120,13 +118,6 @@ Weaknesses found by reasoning or by unit harnesses
   buffer, because ``tready`` is a register and must leave room for a three-word last
   beat. A slot cut still held in ``sdl_rtx`` lets a later ``SLOT_MASK`` write cut the
   frame in progress.
-- ``sdl_mgmt``: FRAMES_RESENT also counts a frame whose first END was dropped at a transmit
-  mask change and which is then sent from the retry buffer. This happens at link-up in the
-  large build, while the lanes join the mask one at a time (93 against 85 resent frames on
-  the wire in ``counters`` seed 21). An exact count would need ``sdl_rtx`` to remember
-  which new frames lost their END.
-- ``sdl_mlane``: STRIPE_ERR counts cycles, so an overflow and a column error in one cycle,
-  or stalls of several lanes in one cycle, count once (found by reasoning, untested).
 - ``sdl_rrx_ident`` keeps one ACK, one NACK and one FULL word per beat. The far end's
   16-word spacing keeps them to one per beat, but a far end that breaks the spacing would
   lose one from NACK_RX or FULL_RX.
@@ -138,6 +129,13 @@ Weaknesses found by reasoning or by unit harnesses
   against the shifting version, and a buffer is still about 7,500 cells.
 - ``sdl_rtx``: a NACK input reaches ``txb_take`` in the same cycle, 1,616 ps inside the
   unit, which leaves +304 ps with 20 % port budgets before wires (``make
-  synth-sdc-check``). It does not fail, but it may after a unit-by-unit layout.
+  synth-sdc-check``). It does not fail, but it may after a unit-by-unit layout. A register
+  on ``nack_rx`` would remove it, but it adds one cycle from NACK arrival to the resend,
+  and ``retry_timing`` (``make test-dll``) measured 2 to 3 cycles of the 3 that the retry
+  budget gives that step in the small build, so the register was not added.
+- The path from the DLL reset register of ``sdl_mlane_link`` through ``sdl_rtx`` into the
+  held credit of ``sdl_mac`` (+368 ps in the netlist with units kept) is neither
+  registered at a unit boundary nor shown to fit the port budgets of a unit-by-unit
+  layout.
 - ``sdl_mgmt`` keeps a flip-flop shadow of the slot table for read-back (512 flip-flops and
   a 64-way multiplexer), which a read port on the table in ``sdl_mac`` could replace.

@@ -110,7 +110,7 @@ LINK_DOWN         1       W1C     0      the link went down (``link_up`` fell)
 PEER_RESET        2       W1C     0      a peer reset was seen at link-up
 RETRY             3       W1C     0      a retry episode started at either side
 LANE_FAULT        4       W1C     0      a lane bucket overflow or loss of signal
-CREDIT_VIOLATION  5       W1C     0      a received frame broke the credit rule on any VC
+CREDIT_VIOLATION  5       W1C     0      a received packet lost words to a full RX buffer
 FRAMES_LOST       6       W1C     0      data or broadcast frames were flushed by a peer reset
 OVERUSE           23:16   W1C     0      bit v: VC v reached its bandwidth credit minimum
 UNDERUSE          31:24   W1C     0      bit v: VC v stayed at its maximum past UNDER_TIME
@@ -249,32 +249,54 @@ Offset  Register          Counts
                           frame too long)
 0x20C   CODE_ERR          error words reaching the data link layer, stripe errors
                           included, and one for each link-up without a peer reset
-0x210   STRIPE_ERR        stripe errors seen by the multi-lane layer
+0x210   STRIPE_ERR        cycles in which the multi-lane layer raised a stripe error
 0x214   ALIGN_ERR         ALIGN columns rejected by the multi-lane layer
 0x218   NACK_TX           NACK words sent
 0x21C   NACK_RX           good NACK words received
 0x220   RETRY_TX          resends started by our transmitter
 0x224   RETRY_RX          retry episodes started by our receiver
-0x228   FRAMES_RESENT     data and FCT frames sent again from the retry buffer, counted
-                          when their END word is placed on the lanes
+0x228   FRAMES_RESENT     END words of data and FCT frames placed on the lanes again
 0x22C   FULL_TX           FULL words sent
 0x230   FULL_RX           good FULL words received
 0x234   PEER_RESET        peer resets seen at link-up
 0x238   FRAMES_LOST       unacknowledged frames flushed by a peer reset
 0x23C   BC_LOST           broadcasts discarded by a peer reset
 0x240   FRAMES_OK         data, FCT and broadcast frames accepted by the receiver
-0x280   CREDIT_VIOL(v)    at 0x280 + 4 v, received data frames on VC v that broke the
-                          credit rule
+0x280   CREDIT_VIOL(v)    at 0x280 + 4 v, received packets on VC v that lost words to a
+                          full RX buffer
 ======  ================  ===========================================================
 
 A frame is accepted when its END has a good CRC and its number is the next one expected in
 its space. Idle frames and duplicates are not counted in FRAMES_OK.
 
-FRAMES_RESENT counts only resends that reach the lanes whole. A resend cut short by a NACK
-or by a change of the transmit mask is not counted, and neither are broadcast resends. A
-frame whose first END was dropped at a mask change is counted when it is sent again,
-although the far end then sees it for the first time. This can happen at link-up in the large
-build, when FCT frames are under way while the lanes join the transmit mask one by one.
+FRAMES_RESENT is defined by what leaves on the lanes. It counts every END word of a data or
+FCT frame that is placed on the lanes after an END of the same D number has already been
+placed on them, once per such END. An END is placed on the lanes when the lanes take the
+column that holds it. Its number is compared with the last number that closed a frame on
+the lanes for the first time, and it counts when it lies within the 64 numbers up to and
+including that one. This gives the following cases:
+
+- A resend cut short by a NACK or by a change of the transmit mask before its END is not
+  counted.
+- A frame whose first END was dropped at a mask change is not counted when its copy from the
+  retry buffer ends, because the lanes carry that END for the first time. This happens at
+  link-up in the large build, while the lanes join the transmit mask one by one.
+- A data frame cut by an abort is rolled back and never reached its END, so the frame that
+  later takes its number is new.
+- Broadcast and idle frames are never counted.
+
+A peer reset starts the numbering again from 0.
+
+STRIPE_ERR counts cycles, not errors. Two stripe errors in one cycle, for example two lanes
+of the mask that stop delivering at the same time, or a deskew overflow and a bad ALIGN
+column together, add one.
+
+CREDIT_VIOL(v) counts packets, not frames. A word that arrives for VC v when its RX buffer
+has no room breaks the credit rule. The packet it belongs to loses that word and every
+later word up to its end, and it ends with EEP if part of it was already stored. Such a
+packet counts once, however many frames carry it, and a frame that carries words of several
+such packets counts each of them. Two packets that start losing words in the same cycle
+count once.
 
 QoS registers
 ~~~~~~~~~~~~~

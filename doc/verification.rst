@@ -702,10 +702,8 @@ direction).
    * - ``RETRY_TX``
      - f out, and equal to the polarity changes on our own stream
    * - ``FRAMES_RESENT``
-     - at least the data and FCT frames on our own stream whose number was already sent,
-       and at most 63 more per abort ALIGN column on that stream. A resend is counted
-       when its start word is loaded, and a mask change drops loaded words before they
-       reach the lanes.
+     - data and FCT frames on our own stream whose END closes a number that an earlier
+       END already closed, by the rule of :doc:`registers`
    * - ``FRAMES_OK``
      - data, FCT and broadcast frames sent for the first time on the far stream. In the
        large build a broadcast END and another END can share a beat and give one pulse,
@@ -821,8 +819,13 @@ Tests
      - end a sends exactly up to the forged credit and VC_CREDIT(1) reads 0; at end b
        CREDIT_VIOL(1) is 1 and every other CREDIT_VIOL is 0, CREDIT_VIOLATION is set and
        drives ``irq`` when enabled; end a has neither; no retry at either end; the packet
-       that met the full buffer is delivered cut, as a prefix with ``tuser`` set, and
-       every other packet intact; after the drain CREDIT_VIOL(1) is still 1
+       that met the full buffer is delivered cut, as a prefix with ``tuser`` set. Then,
+       with the buffer still full, four more forged FCTs of one unit each let end a send
+       four frames of 16 words, so its 64-word packets are spread over several frames.
+       CREDIT_VIOL(1) must grow by the packets that had words in those frames, counted on
+       the wire, and more frames than packets must have gone out, so a count of frames
+       would fail. Those packets are lost whole and every other packet arrives intact.
+       After the drain CREDIT_VIOL(1) still holds both counts
    * - ``same_cycle``
      - small build; lane 0 from a to b is cut at an edge of b's clock and reconnected,
        and one APB access per cut is placed at a chosen cycle from the cut: reads of
@@ -847,8 +850,8 @@ Tests
        from a to b followed 40 to 240 cycles later by a 400-cycle cut of one lane from b
        to a, so that end a drops a lane from its transmit mask during its resend
      - at each end FRAMES_OK equals the data, FCT and broadcast frames sent for the first
-       time on the far stream, and FRAMES_RESENT equals the data and FCT frames sent
-       again on its own stream
+       time on the far stream, and FRAMES_RESENT equals the data and FCT frames closed
+       again by an END on its own stream
 
 Each check of the tests up to ``lane_control`` was made to fail once with a deliberately
 wrong expectation in a scratch copy of the tests. The exception is the check that no
@@ -1025,6 +1028,13 @@ watchdog of 400,000 cycles and waits up to 30,000 cycles for each fault to find 
      - error word at ``sdl_rrx`` to NACK on ``tx_words`` of the same end within 3 cycles,
        ``nack_rx`` at ``sdl_rtx`` to the ALIGN word of the resend on ``tx_words`` within 3
        cycles
+   * - ``bc_nest_rx``
+     - a broadcast frame built by the channel, with a number four behind the last SBF on
+       the stream (so a duplicate at B), placed after the start word of an FCT frame and
+       then of an idle frame of A's stream, four times each
+     - in the FCT frame no framing error and no episode; in the idle frame one episode
+       and two framing errors at B (the SBF, and then the idle frame's END with no frame
+       open); traffic delivered intact
 
 Every case prints the retry timing it saw, and ``+TRACE`` prints each word entering a
 channel and every event of the two units.

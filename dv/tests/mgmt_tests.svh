@@ -412,11 +412,8 @@ task automatic check_link_counters(input int unsigned peer_resets = 1);
     expect_count(r, "RETRY_TX", counter(r, RETRY_TX), f_out, f_out, "one resend per far episode");
     expect_count(r, "RETRY_TX", counter(r, RETRY_TX), later[r].polarity_flips,
                  later[r].polarity_flips, "polarity changes on our own transmit stream");
-    // A resend is counted as its start word is loaded, and a mask change drops what was
-    // loaded and not yet on the lanes, so the wire shows a lower bound.
     expect_count(r, "FRAMES_RESENT", counter(r, FRAMES_RESENT), later[r].resent,
-                 later[r].resent + D_WINDOW * later[r].aborts,
-                 "D frames sent again on our own stream, plus a window per abort");
+                 later[r].resent, "data and FCT frames closed again on our own stream");
 
     expect_count(r, "PEER_RESET", counter(r, PEER_RESET), peer_resets, peer_resets,
                  "the far end was fresh at power-up only");
@@ -1242,6 +1239,7 @@ task automatic test_credit_violation();
   int unsigned violating_packet = buffer_words / PACKET_WORDS + 1;
   longint unsigned target;
   int unsigned waited;
+  int unsigned split_packets;
 
   // the testbench's own credit invariant would flag what this test provokes
   credit_check = 0;
@@ -1312,6 +1310,7 @@ task automatic test_credit_violation();
     expect_register(e, RETRY_RX, 0, '1, "a credit violation is no retry error");
     expect_register(e, RETRY_TX, 0, '1, "a credit violation is no retry error");
   end
+  credit_violation_split(VIOLATION_VC, DONOR_VC, violating_packet + 1, split_packets);
 
   // The packet that met the full buffer is cut with an errored end, and the rest follow.
   foreach (u_score_ab.streams[VIOLATION_VC].expected[i]) begin
@@ -1322,16 +1321,18 @@ task automatic test_credit_violation();
   cycles(6_000);
   drain(100_000);
   if (u_score_ab.streams[VIOLATION_VC].truncated_count != 1 ||
-      u_score_ab.streams[VIOLATION_VC].lost_count != 0) begin
+      u_score_ab.streams[VIOLATION_VC].lost_count != split_packets) begin
     tb_error($sformatf(
-             "vc%0d: %0d packets cut and %0d lost, expected packet #%0d cut with an errored end",
+             "vc%0d: %0d packets cut and %0d lost, expected packet #%0d cut with an errored end and %0d lost",
              VIOLATION_VC,
              u_score_ab.streams[VIOLATION_VC].truncated_count,
              u_score_ab.streams[VIOLATION_VC].lost_count,
-             violating_packet
+             violating_packet,
+             split_packets
              ));
   end
-  expect_register(1, credit_viol(VIOLATION_VC), 1, '1, "credit back in step after the drain");
+  expect_register(1, credit_viol(VIOLATION_VC), 1 + split_packets, '1,
+                  "credit back in step after the drain");
   expect_register(1, credit_viol(DONOR_VC), 0, '1, "vc0 lost credit but broke no rule");
   check_irq_source(1, IRQ_CREDIT_VIOLATION, "credit violation");
   credit_check = 1;
@@ -1651,3 +1652,64 @@ task automatic run_mgmt_test(output bit found);
     default: found = 0;
   endcase
 endtask
+
+// CREDIT VIOLATION OVER SEVERAL FRAMES
+// Continues test_credit_violation with b's VC1 buffer still full. Four forged FCTs of one
+// unit each let a send four frames of 16 words on VC1, so its 64-word packets are spread
+// over several frames. CREDIT_VIOL counts packets, so it must grow by the number of packets
+// that had words in these frames, counted on the wire, and not by the number of frames.
+task automatic credit_violation_split(input int unsigned vc, input int unsigned donor_vc,
+                                      input int unsigned first_id, output int unsigned packets);
+  localparam int unsigned PIECES = 4;
+  longint unsigned words_before = u_link_a.sent_words[vc];
+  longint unsigned ends_before = u_link_a.sent_ends[vc];
+  longint unsigned frames_before = sdf_count[0][vc];
+  bit open_before = u_link_a.packet_words[vc] != 0;
+  longint unsigned frames;
+  logic [31:0] count_before;
+  int unsigned waited;
+
+  mgmt_read(1, credit_viol(vc), count_before);
+  for (int k = 0; k < PIECES; k++) begin
+    arm_credit_boost(1, donor_vc, vc, 1);
+    for (waited = 0; !boost_done[1] && waited < 20_000; waited++) cycles(1);
+    if (!boost_done[1]) begin
+      tb_error("no FCT of the donor VC to rewrite on lane 0 from end b");
+      packets = 0;
+      return;
+    end
+    for (
+        waited = 0;
+        u_link_a.sent_words[vc] < words_before + (k + 1) * FCT_UNIT_WORDS && waited < 20_000;
+        waited++
+    )
+    cycles(1);
+  end
+  cycles(2_000);
+  if (u_link_a.sent_words[vc] != words_before + PIECES * FCT_UNIT_WORDS)
+    tb_error($sformatf(
+             "end a sent %0d words on vc%0d against %0d of forged credit",
+             u_link_a.sent_words[vc] - words_before,
+             vc,
+             PIECES * FCT_UNIT_WORDS
+             ));
+
+  packets = int'(u_link_a.sent_ends[vc] - ends_before) + int'(u_link_a.packet_words[vc] != 0)
+      - int'(open_before);
+  frames = sdf_count[0][vc] - frames_before;
+  tb_note($sformatf("vc%0d: %0d packets in %0d frames beyond the credit", vc, packets, frames));
+  if (frames <= longint'(packets))
+    tb_error($sformatf(
+             "only %0d frames for %0d packets, so frames and packets were not told apart",
+             frames,
+             packets
+             ));
+  expect_register(1, credit_viol(vc), count_before + packets, '1,
+                  "packets spread over several frames beyond the credit");
+  foreach (u_score_ab.streams[vc].expected[i]) begin
+    if (u_score_ab.streams[vc].expected[i].id >= first_id &&
+        u_score_ab.streams[vc].expected[i].id < first_id + packets)
+      u_score_ab.streams[vc].expected[i].loss_allowed = 1;
+  end
+endtask
+

@@ -393,6 +393,7 @@ module tb_sdl_mlane_rx;
       scenario_single_faults();
     end
     scenarios_linkup();
+    scenario_two_lane_stall();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
@@ -404,5 +405,43 @@ module tb_sdl_mlane_rx;
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
+
+  // TWO LANES STALL IN ONE CYCLE
+  // Lanes 1 and 2 stop after the same column while lanes 0 and 3 go on. Both are found
+  // silent in one cycle, which is two stripe errors. The event output is one bit, so
+  // STRIPE_ERR grows by one for that cycle.
+  int unsigned double_stalls;
+  int unsigned double_stall_events;
+  logic double_stall_q;
+
+  always @(posedge clk) begin
+    double_stall_q <= 1'b0;
+    if (rst_n && streaming) begin
+      double_stall_q <= $countones(dut.stall) >= 2;
+      if ($countones(dut.stall) >= 2) double_stalls++;
+      if (double_stall_q && ev_stripe_err) double_stall_events++;
+    end
+  end
+
+  task automatic scenario_two_lane_stall();
+    localparam int unsigned STOP_COLUMN = 60;
+    test_name = "two lanes stall in one cycle";
+    for (int l = 0; l < NL; l++) lane_delay[l] = 0;
+    restart();
+    build_stream();
+    for (int l = 1; l <= 2; l++) begin
+      while (lane_queue[l].size() > STOP_COLUMN) void'(lane_queue[l].pop_back());
+    end
+    double_stalls = 0;
+    double_stall_events = 0;
+    stream_and_drain();
+    check(double_stalls == 1, $sformatf("%0d cycles with two lanes found silent, expected 1",
+                                        double_stalls));
+    check(double_stall_events == double_stalls, $sformatf(
+          "stripe error event in %0d of the %0d cycles after two lanes stalled",
+          double_stall_events,
+          double_stalls
+          ));
+  endtask
 
 endmodule
