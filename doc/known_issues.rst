@@ -56,6 +56,15 @@ Not yet tested
 - The new management checks (``pprot``, ``credit_violation``, ``same_cycle``,
   ``slot_mask_write``) have not been made to fail once on a wrong expectation, apart from
   the slot mask check, which killed mutant m27.
+- ``frame_counts`` (large build, seeds 63 to 67) checks FRAMES_OK and FRAMES_RESENT exactly
+  against the wire. FRAMES_RESENT is now counted from the D numbers of the END words that
+  reach the lanes, as :doc:`registers` defines it, but the large testbench with this RTL
+  had not finished building when the work stopped, so none of the five seeds has run on it
+  and all five stand in the known-failure list of the large build. On the RTL before, seed
+  63 read 207 against 197, and the cause found by reasoning (a frame whose first END was
+  dropped at a mask change was counted when its copy ended) was not traced frame by frame
+  in simulation. The exact FRAMES_RESENT check of ``counters`` and the second phase of
+  ``credit_violation`` (packets spread over several frames) have not run either.
 - The two-lane stall case of the ``sdl_mlane`` receive unit testbench, which shows that
   two stripe errors in one cycle give one STRIPE_ERR step, finds the cycle of the two
   stalls from the internal ``stall`` vector of ``sdl_mlane_rx``. STRIPE_ERR itself is not

@@ -861,8 +861,8 @@ in these tests flushes frames. The checks of ``pprot``, ``credit_violation``,
 way yet, because the scratch build did not finish. The slot mask check did fail on the
 deliberate fault m27 of the mutant table, which drops every slot table write.
 
-``frame_counts`` is in the large list and, not yet having been run, also in its
-known-failure list.
+``frame_counts`` runs seeds 63 to 67 in the large list. None of them has run on the RTL
+that counts FRAMES_RESENT from the lanes, so all five are also in its known-failure list.
 
 We read the same-cycle rules of :doc:`registers` as follows, where the documents leave
 room:
