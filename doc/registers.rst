@@ -246,7 +246,7 @@ Offset  Register          Counts
                           NACK and FULL words with a bad CRC-8
 0x204   SEQ_ERR           received frames with a sequence error
 0x208   FRAME_ERR         framing errors (END without a frame, start inside a frame,
-                          frame too long)
+                          SBF inside an idle or broadcast frame, frame too long)
 0x20C   CODE_ERR          error words reaching the data link layer, stripe errors
                           included, and one for each link-up without a peer reset
 0x210   STRIPE_ERR        cycles in which the multi-lane layer raised a stripe error
