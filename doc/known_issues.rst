@@ -139,9 +139,10 @@ Weaknesses found by reasoning or by unit harnesses
 - ``sdl_rtx``: a NACK input reaches ``txb_take`` in the same cycle, 1,616 ps inside the
   unit, which leaves +304 ps with 20 % port budgets before wires (``make
   synth-sdc-check``). It does not fail, but it may after a unit-by-unit layout. A register
-  on ``nack_rx`` would remove it, but it adds one cycle from NACK arrival to the resend,
-  and ``retry_timing`` (``make test-dll``) measured 2 to 3 cycles of the 3 that the retry
-  budget gives that step in the small build, so the register was not added.
+  on ``nack_rx`` would remove it, but it adds one cycle from NACK arrival to the resend.
+  ``retry_timing`` (``make test-dll``) measured that step at 2 cycles in the large build
+  and 2 to 3 in the small build, against the 3 of the retry budget, so the register would
+  put the small build over its budget and was not added.
 - The path from the DLL reset register of ``sdl_mlane_link`` through ``sdl_rtx`` into the
   held credit of ``sdl_mac`` (+368 ps in the netlist with units kept) is neither
   registered at a unit boundary nor shown to fit the port budgets of a unit-by-unit
