@@ -6,12 +6,16 @@ package sdl_pkg;
 
   // CONFIGURATION
   typedef struct packed {
-    int unsigned num_lanes;    // 1 to 4
-    int unsigned dp_words;     // words per core cycle, 1 or 2
-    int unsigned num_vcs;      // 1 to 8
-    int unsigned retry_words;  // data retry buffer
-    int unsigned rx_vc_words;  // receive buffer per VC
-    int unsigned tx_vc_words;  // transmit buffer per VC
+    int unsigned num_lanes;     // 1 to 4
+    int unsigned dp_words;      // words per core cycle, 1 or 2
+    int unsigned num_vcs;       // 1 to 8
+    int unsigned retry_words;   // data retry buffer
+    int unsigned rx_vc_words;   // receive buffer per VC
+    int unsigned tx_vc_words;   // transmit buffer per VC
+    int unsigned seq_w;         // sequence number bits, at most SEQ_W
+    int unsigned d_window;      // unacknowledged D frames
+    int unsigned desc_entries;  // D frame descriptors, a power of two above d_window
+    int unsigned b_window;      // unacknowledged B frames and broadcast retry entries
   } sdl_cfg_t;
 
   localparam sdl_cfg_t SDL_CFG_LARGE = '{
@@ -20,7 +24,11 @@ package sdl_pkg;
       num_vcs: 8,
       retry_words: 1024,
       rx_vc_words: 512,
-      tx_vc_words: 256
+      tx_vc_words: 256,
+      seq_w: 7,
+      d_window: 63,
+      desc_entries: 64,
+      b_window: 4
   };
 
   localparam sdl_cfg_t SDL_CFG_SMALL = '{
@@ -29,7 +37,11 @@ package sdl_pkg;
       num_vcs: 2,
       retry_words: 256,
       rx_vc_words: 256,
-      tx_vc_words: 128
+      tx_vc_words: 128,
+      seq_w: 7,
+      d_window: 63,
+      desc_entries: 64,
+      b_window: 4
   };
 
   // LIMITS
@@ -38,7 +50,7 @@ package sdl_pkg;
   localparam int unsigned MAX_DP = 2;
   localparam int unsigned LANE_W = 2;
   localparam int unsigned VC_W = 3;
-  localparam int unsigned SEQ_W = 7;
+  localparam int unsigned SEQ_W = 7;  // number fields of the words and unit interfaces
   localparam int unsigned EV_COUNT_W = 3;  // events of one kind in one cycle
   localparam int unsigned CHANNEL_W = 7;
   localparam int unsigned MULT_W = 5;
@@ -47,6 +59,8 @@ package sdl_pkg;
   localparam int unsigned SLOTS = 64;
   localparam int unsigned MAX_FRAME_WORDS = 64;
   localparam int unsigned LEN_W = 7;  // 0 to 64 words
+  // Both builds use these figures of the specification. The units take theirs from the
+  // configuration, which the proofs shrink.
   localparam int unsigned D_WINDOW = 63;  // unacknowledged D frames
   localparam int unsigned B_WINDOW = 4;  // unacknowledged B frames
   localparam int unsigned DUP_RANGE = 64;  // numbers before the expected one

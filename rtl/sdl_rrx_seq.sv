@@ -4,7 +4,9 @@ module sdl_rrx_seq
   import sdl_rrx_pkg::*;
 #(
     parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
-    localparam int unsigned DP = CFG.dp_words
+    localparam int unsigned DP = CFG.dp_words,
+    localparam int unsigned SEQ_W = CFG.seq_w,
+    localparam int unsigned DUP_RANGE = 2 ** (CFG.seq_w - 1)
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -84,7 +86,8 @@ module sdl_rrx_seq
     return END_CURRENT;
   endfunction
 
-  // The distance is how far the received number lies behind the expected one, modulo 128.
+  // The distance is how far the received number lies behind the expected one, modulo the
+  // number space.
   function automatic sdl_rrx_seq_e seq_check(input seq_t seq, input seq_t last);
     seq_t distance;
     distance = last + 1'b1 - seq;

@@ -6,7 +6,8 @@ module sdl_rtx
     parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
     localparam int unsigned NL = CFG.num_lanes,
     localparam int unsigned DP = CFG.dp_words,
-    localparam int unsigned NV = CFG.num_vcs
+    localparam int unsigned NV = CFG.num_vcs,
+    localparam int unsigned SEQ_W = CFG.seq_w
 ) (
     input logic clk,
     input logic rst_n,
@@ -242,7 +243,7 @@ module sdl_rtx
       sbf = sdl_sbf_param_t'(cw_param(tx_words[j].data));
       if (tx_ready && tx_valid[j] && is_cw(tx_words[j]) && cw_of(tx_words[j].data) == CW_SBF) begin
         sbf_taken = 1'b1;
-        sbf_seq   = sbf.seq;
+        sbf_seq   = SEQ_W'(sbf.seq);
         sbf_count = sbf_count + 2'd1;
       end
     end
@@ -285,6 +286,11 @@ module sdl_rtx
       (DP == 1 || DP == 2) && NV >= 1 && NV <= MAX_VCS && NL >= 1 && NL <= MAX_LANES
       && ENTRIES == 2 ** $clog2(
       ENTRIES
+  ) && SEQ_W >= 2 && SEQ_W <= sdl_pkg::SEQ_W && CFG.d_window < CFG.desc_entries &&
+      CFG.desc_entries <= 2 ** (SEQ_W - 1) && CFG.desc_entries == 2 ** $clog2(
+      CFG.desc_entries
+  ) && CFG.b_window == 2 ** $clog2(
+      CFG.b_window
   ))
   else $error("sdl_rtx: unsupported configuration");
 

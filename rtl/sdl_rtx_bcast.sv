@@ -4,6 +4,8 @@ module sdl_rtx_bcast
 #(
     parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
     localparam int unsigned DP = CFG.dp_words,
+    localparam int unsigned SEQ_W = CFG.seq_w,
+    localparam int unsigned B_WINDOW = CFG.b_window,
     localparam int unsigned BF_WORDS = 4,  // SBF, two payload words, END
     localparam int unsigned BQ_WORDS = 2 * BF_WORDS,
     localparam int unsigned BQ_PTR_W = $clog2(BQ_WORDS) + 1
@@ -70,9 +72,9 @@ module sdl_rtx_bcast
   assign unused_delayed = bc_req.delayed;
 
   // cumulative ACK for space B
-  assign ack_dist = ack_rx.seq - acked;
+  assign ack_dist = SEQ_W'(ack_rx.seq) - acked;
   assign ack_ok = ack_rx.valid && ack_rx.space && ack_dist != '0 && ack_dist <= outstanding;
-  assign acked_next = ack_ok ? ack_rx.seq : acked;
+  assign acked_next = ack_ok ? SEQ_W'(ack_rx.seq) : acked;
 
   // The port's ready register is loaded from this value, which includes the take and the
   // ACK of this cycle.

@@ -5,6 +5,7 @@ module sdl_rtx_frame
 #(
     parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
     localparam int unsigned DP = CFG.dp_words,
+    localparam int unsigned SEQ_W = CFG.seq_w,
     localparam int unsigned ENTRIES = CFG.retry_words / CFG.dp_words,
     localparam int unsigned ADDR_W = $clog2(ENTRIES),
     localparam int unsigned PTR_W = ADDR_W + 1,
@@ -131,9 +132,10 @@ module sdl_rtx_frame
   logic               grant_fits;
 
   assign d_outstanding = d_next - acked - SEQ_W'(1);
-  // The window never holds more than 63, so full is an equality with acked + 64, which
-  // keeps the subtraction off the frame choice.
-  assign d_full = d_next == {~acked[SEQ_W-1], acked[SEQ_W-2:0]};
+  // The window never holds more than its limit, so full is an equality with acked plus the
+  // limit plus one (a flip of the top bit in both builds), which keeps the subtraction off
+  // the frame choice.
+  assign d_full = d_next == acked + SEQ_W'(CFG.d_window + 1);
   // Free space is a register, with the allocation of this cycle already taken off and the
   // release seen one cycle late, so the fit check is short and errs on the safe side.
   logic [PTR_W-1:0] held_now;
@@ -183,7 +185,7 @@ module sdl_rtx_frame
       cand_valid = rs_frame.valid;
       cand.resend = 1'b1;
       cand.vc = rs_frame.vc;
-      cand.seq = rs_frame.seq;
+      cand.seq = SEQ_W'(rs_frame.seq);
       if (rs_frame.fct) begin
         cand.kind = FK_FCT;
         sfct = '{mult: rs_frame.mult, vc: rs_frame.vc, pol: pol, seq: rs_frame.seq};
@@ -547,7 +549,7 @@ module sdl_rtx_frame
   else $error("sdl_rtx_frame: words taken beyond those available");
 
   a_d_window :
-  assert property (@(posedge clk) disable iff (!rst_n) d_outstanding <= SEQ_W'(D_WINDOW))
+  assert property (@(posedge clk) disable iff (!rst_n) d_outstanding <= SEQ_W'(CFG.d_window))
   else $error("sdl_rtx_frame: D window exceeded");
 
   a_alloc_fits :

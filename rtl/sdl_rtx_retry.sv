@@ -5,6 +5,7 @@ module sdl_rtx_retry
 #(
     parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
     localparam int unsigned DP = CFG.dp_words,
+    localparam int unsigned SEQ_W = CFG.seq_w,
     localparam int unsigned ENTRIES = CFG.retry_words / CFG.dp_words,
     localparam int unsigned ADDR_W = $clog2(ENTRIES),
     localparam int unsigned PTR_W = ADDR_W + 1,
@@ -42,7 +43,7 @@ module sdl_rtx_retry
     input  logic            [         1:0] rs_pop
 );
 
-  localparam int unsigned DESC_DEPTH = 64;  // D window plus one
+  localparam int unsigned DESC_DEPTH = CFG.desc_entries;
   localparam int unsigned DESC_IDX_W = $clog2(DESC_DEPTH);
   localparam int unsigned FQ_DEPTH = 4;
   localparam int unsigned FQ_PTR_W = $clog2(FQ_DEPTH) + 1;
@@ -132,7 +133,7 @@ module sdl_rtx_retry
   logic [PTR_W-1:0] tail_hold;
 
   assign outstanding = d_next - acked - SEQ_W'(1);
-  assign ack_dist = ack_rx.seq - acked;
+  assign ack_dist = SEQ_W'(ack_rx.seq) - acked;
   assign nack_dist = nack_last_d - acked;
   assign ack_ok = ack_rx.valid && !ack_rx.space && ack_dist != '0 && ack_dist <= outstanding;
   assign nack_ok = nack_valid && nack_dist != '0 && nack_dist <= outstanding;
@@ -140,7 +141,7 @@ module sdl_rtx_retry
   always_comb begin
     release_valid = ack_ok || nack_ok;
     if (ack_ok && (!nack_ok || ack_dist >= nack_dist)) begin
-      release_seq = ack_rx.seq;
+      release_seq = SEQ_W'(ack_rx.seq);
     end else begin
       release_seq = nack_last_d;
     end
@@ -401,7 +402,7 @@ module sdl_rtx_retry
       // Outside a resend the read pointer follows the allocation, so nothing is fetched.
       desc_pending <= desc_re;
       if (alloc.valid) begin
-        read_seq <= alloc.seq + SEQ_W'(1);
+        read_seq <= SEQ_W'(alloc.seq) + SEQ_W'(1);
       end else if (desc_behind) begin
         read_seq <= acked_next + SEQ_W'(1);
       end else if (desc_re) begin
@@ -459,7 +460,7 @@ module sdl_rtx_retry
 `ifndef SYNTHESIS
   // ASSERTIONS
   a_window :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= SEQ_W'(D_WINDOW))
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= SEQ_W'(CFG.d_window))
   else $error("sdl_rtx_retry: D window exceeded");
 
   a_port_exclusive :
@@ -519,12 +520,12 @@ module sdl_rtx_retry
   else $error("sdl_rtx_retry: descriptor fetch outside the window");
 
   a_alloc_order :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc.valid |-> alloc.seq == d_next)
+  assert property (@(posedge clk) disable iff (!rst_n) alloc.valid |-> SEQ_W'(alloc.seq) == d_next)
   else $error("sdl_rtx_retry: frame allocated out of order");
 
   a_end_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr.last |-> (wr.seq - acked) != '0 && (wr.seq - acked) <= d_next - acked - SEQ_W'(1))
+      wr.last |-> SEQ_W'(wr.seq - acked) != '0 && SEQ_W'(wr.seq - acked) <= d_next - acked - SEQ_W'(1))
   else $error("sdl_rtx_retry: END of a frame outside the window");
 
   a_one_write :

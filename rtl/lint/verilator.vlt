@@ -6,3 +6,9 @@ lint_off -rule UNUSEDPARAM -file "*/sdl_pkg.sv"
 // Reset nets are also read by assertions (disable iff and checks during reset),
 // which counts as synchronous use. Reset synchronizers are the only logic on them.
 lint_off -rule SYNCASYNCNET
+// The retry units take their sequence width and windows from the configuration under the
+// names of the package's figures, which the proofs shrink.
+lint_off -rule VARHIDDEN -file "*/sdl_rtx*.sv" -match "*'SEQ_W'*"
+lint_off -rule VARHIDDEN -file "*/sdl_rrx*.sv" -match "*'SEQ_W'*"
+lint_off -rule VARHIDDEN -file "*/sdl_rtx_bcast.sv" -match "*'B_WINDOW'*"
+lint_off -rule VARHIDDEN -file "*/sdl_rrx_seq.sv" -match "*'DUP_RANGE'*"
