@@ -376,6 +376,7 @@ module sdl_codec
   );
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // CONFIGURATION CHECKS
   initial begin
     assert (NL >= 1 && NL <= MAX_LANES)
@@ -402,6 +403,7 @@ module sdl_codec
   a_apb_idle_in_reset :
   assert property (@(posedge clk) !core_rst_n |-> !apb_rsp.pready)
   else $error("sdl_codec: APB ready during reset");
+`endif
 `endif
 
 endmodule

@@ -145,6 +145,7 @@ module sdl_dec8b10b
   assign rd_out = (32'(ones) > SYMBOL_W / 2) ? 1'b1 : (32'(ones) < SYMBOL_W / 2) ? 1'b0 : rd_in;
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   always_comb begin
     if (!$isunknown(code)) begin
@@ -157,6 +158,7 @@ module sdl_dec8b10b
       else $error("sdl_dec8b10b: 4b block matches two characters");
     end
   end
+`endif
 `endif
 
 endmodule

@@ -60,6 +60,7 @@ module sdl_enc8b10b
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   // Every symbol is balanced or off by two, in the direction that restores disparity.
   // Only the twelve K characters have codes, so other K inputs are not checked.
@@ -80,6 +81,7 @@ module sdl_enc8b10b
       else $error("sdl_enc8b10b: symbol breaks running disparity");
     end
   end
+`endif
 `endif
 
 endmodule

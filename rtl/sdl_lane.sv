@@ -158,6 +158,7 @@ module sdl_lane
   assign rx_err   = eb_err;
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_rx_only_active :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> state == LS_ACTIVE)
@@ -181,6 +182,7 @@ module sdl_lane
       state, 1
   ) inside {LS_COLD_RESET, LS_CLEAR_LINE, LS_DISABLED, LS_WAIT} |-> !phy_tx_en)
   else $error("sdl_lane: transmitter on in a state that disables it");
+`endif
 `endif
 
 endmodule

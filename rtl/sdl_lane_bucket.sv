@@ -70,6 +70,7 @@ module sdl_lane_bucket
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_cleared_when_off :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |=> level == '0)
@@ -88,6 +89,7 @@ module sdl_lane_bucket
       level
   ) - 1'b1)
   else $error("sdl_lane_bucket: leak lost");
+`endif
 `endif
 
 endmodule

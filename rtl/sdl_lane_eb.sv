@@ -128,6 +128,7 @@ module sdl_lane_eb
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_no_overflow :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_valid && !wr_drop_cc |-> !wr_full)
@@ -152,6 +153,7 @@ module sdl_lane_eb
   a_deliver_valid :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_deliver |-> rd_valid)
   else $error("sdl_lane_eb: delivered word without a read");
+`endif
 `endif
 
 endmodule

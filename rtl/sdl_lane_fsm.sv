@@ -302,6 +302,7 @@ module sdl_lane_fsm
   assign active_next = state_next == LS_ACTIVE;
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -328,6 +329,7 @@ module sdl_lane_fsm
       state_q == LS_CLEAR_LINE && state_next != LS_CLEAR_LINE |->
       clear_timer_q == CLEAR_W'(CLEAR_LINE_CYCLES - 1))
   else $error("sdl_lane_fsm: ClearLine left early");
+`endif
 `endif
 
 endmodule

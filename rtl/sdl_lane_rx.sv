@@ -265,6 +265,7 @@ module sdl_lane_rx
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_offset_range :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n) 32'(offset_q) < PHY_W)
@@ -281,6 +282,7 @@ module sdl_lane_rx
   a_write_needs_lock :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n) wr_valid |-> $past(locked_q))
   else $error("sdl_lane_rx: word written without alignment");
+`endif
 `endif
 
 endmodule

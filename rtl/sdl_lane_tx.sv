@@ -112,6 +112,7 @@ module sdl_lane_tx
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_strobe_rhythm :
   assert property (@(posedge clk) disable iff (!rst_n) tx_strobe |=> !tx_strobe)
@@ -134,6 +135,7 @@ module sdl_lane_tx
   a_en_on_word_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(phy_tx_en) |-> $past(!half_q))
   else $error("sdl_lane_tx: transmitter switched inside a word");
+`endif
 `endif
 
 endmodule

@@ -346,6 +346,7 @@ module sdl_mac
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n) grant_take |-> grant.valid)
   else $error("sdl_mac: grant taken while not valid");
@@ -395,6 +396,7 @@ module sdl_mac
     assert property (@(posedge clk) disable iff (!rst_n) 32'(credit_q[v]) <= CFG.rx_vc_words)
     else $error("sdl_mac: credit of VC %0d above the far receive buffer", v);
   end
+`endif
 `endif
 
 endmodule

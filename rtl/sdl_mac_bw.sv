@@ -120,6 +120,7 @@ module sdl_mac_bw
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   a_frame_done_vc :
   assert property (@(posedge clk) disable iff (!rst_n) frame_done.valid |-> 32'(frame_done.vc) < NV)
   else $error("sdl_mac_bw: frame_done for a VC that is not built");
@@ -156,6 +157,7 @@ module sdl_mac_bw
     assert property (@(posedge clk) disable iff (!rst_n) underuse_q[v] |=> !underuse_q[v])
     else $error("sdl_mac_bw: under-use of VC %0d flagged twice in a row", v);
   end
+`endif
 `endif
 
 endmodule

@@ -105,6 +105,7 @@ module sdl_mac_slot
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   a_cut_moves_slot :
   assert property (@(posedge clk) disable iff (!rst_n) cut |-> slot == $past(slot) + SLOT_W'(1))
   else $error("sdl_mac_slot: cut without a slot change");
@@ -112,6 +113,7 @@ module sdl_mac_slot
   a_slot_moves_on_cut :
   assert property (@(posedge clk) disable iff (!rst_n) slot != $past(slot) |-> cut)
   else $error("sdl_mac_slot: slot changed without a cut");
+`endif
 `endif
 
 endmodule

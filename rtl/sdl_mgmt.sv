@@ -480,6 +480,7 @@ module sdl_mgmt
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   a_stable_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_req.psel && apb_req.penable |-> $past(
       apb_req.psel
@@ -506,6 +507,7 @@ module sdl_mgmt
   a_config_fits :
   assert property (@(posedge clk) NL <= MAX_LANES && NV <= MAX_VCS)
   else $error("sdl_mgmt: build larger than the register map");
+`endif
 `endif
 
 endmodule

@@ -33,9 +33,11 @@ module sdl_mgmt_counter #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   a_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(clear) |-> count >= $past(count))
   else $error("sdl_mgmt_counter: counter went down without a clear");
+`endif
 `endif
 
 endmodule

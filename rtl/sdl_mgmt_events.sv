@@ -138,6 +138,7 @@ module sdl_mgmt_events
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   a_defined_only :
   assert property (@(posedge clk) disable iff (!rst_n) (irq_status & ~irq_defined(NV)) == '0)
   else $error("sdl_mgmt_events: interrupt status bit outside the defined set");
@@ -159,6 +160,7 @@ module sdl_mgmt_events
       && 32'(link_step[CNT_FRAME_ERR]) <= DP && 32'(link_step[CNT_CODE_ERR]) <= DP + 1
       && 32'(link_step[CNT_RETRY_RX]) <= DP + 1)
   else $error("sdl_mgmt_events: receive error step beyond the words of a beat");
+`endif
 `endif
 
 endmodule

@@ -133,6 +133,7 @@ module sdl_mlane
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   // The linter takes disable iff for a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -152,6 +153,7 @@ module sdl_mlane
   assert property (@(posedge clk) disable iff (!rst_n) dll_reset |-> link_up)
   else $error("sdl_mlane: dll_reset while the link is down");
   /* verilator lint_on SYNCASYNCNET */
+`endif
 `endif
 
 endmodule

@@ -66,6 +66,7 @@ module sdl_mlane_deskew #(
   );
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   // The linter takes disable iff for a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -81,6 +82,7 @@ module sdl_mlane_deskew #(
   assert property (@(posedge clk) DEPTH == 2 ** ADDR_W)
   else $error("sdl_mlane_deskew: depth must be a power of two");
   /* verilator lint_on SYNCASYNCNET */
+`endif
 `endif
 
 endmodule

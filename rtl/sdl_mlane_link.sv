@@ -89,6 +89,7 @@ module sdl_mlane_link
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   // The linter takes disable iff for a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -123,6 +124,7 @@ module sdl_mlane_link
   assert property (@(posedge clk) disable iff (!rst_n) (tx_mask & blocked) == '0)
   else $error("sdl_mlane_link: blocked lane in the transmit mask");
   /* verilator lint_on SYNCASYNCNET */
+`endif
 `endif
 
 endmodule

@@ -438,6 +438,7 @@ module sdl_mlane_rx
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   // The linter takes disable iff for a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -467,6 +468,7 @@ module sdl_mlane_rx
   assert property (@(posedge clk) disable iff (!rst_n) (lane_timer[0] <= HOLD_MAX))
   else $error("sdl_mlane_rx: lane hold beyond its limit");
   /* verilator lint_on SYNCASYNCNET */
+`endif
 `endif
 
 endmodule

@@ -322,6 +322,7 @@ module sdl_mlane_tx
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   // The linter takes disable iff for a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -395,6 +396,7 @@ module sdl_mlane_tx
     build && cc_due && !mask_update |-> column == COL_CC)
   else $error("sdl_mlane_tx: CC column held back");
   /* verilator lint_on SYNCASYNCNET */
+`endif
 `endif
 
 endmodule

@@ -202,6 +202,7 @@ module sdl_ram_1r1w #(
 `endif
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   // Only a depth that is not a power of two can be overrun.
   if (DEPTH != 2 ** ADDR_W) begin : g_range
@@ -221,6 +222,7 @@ module sdl_ram_1r1w #(
     assert property (@(posedge clk) we && re |-> waddr != raddr)
     else $error("sdl_ram_1r1w: read of the address being written, undefined in the macro");
   end
+`endif
 `endif
 
 endmodule

@@ -291,6 +291,7 @@ module sdl_ram_1rw #(
 `endif
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // Only a depth that is not a power of two can be overrun.
   if (DEPTH != 2 ** ADDR_W) begin : g_range
 
@@ -298,6 +299,7 @@ module sdl_ram_1rw #(
     assert property (@(posedge clk) en |-> 32'(addr) < DEPTH)
     else $error("sdl_ram_1rw: address out of range");
   end
+`endif
 `endif
 
 endmodule

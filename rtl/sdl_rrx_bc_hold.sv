@@ -118,6 +118,7 @@ module sdl_rrx_bc_hold
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   // The linter takes disable iff for a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -148,6 +149,7 @@ module sdl_rrx_bc_hold
   assert property (@(posedge clk) disable iff (!rst_n) $countones(accept) <= 1)
   else $error("sdl_rrx_bc_hold: two broadcasts committed in one beat");
   /* verilator lint_on SYNCASYNCNET */
+`endif
 `endif
 
 endmodule

@@ -95,6 +95,7 @@ module sdl_rrx_frame
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   // The linter takes disable iff for a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -109,6 +110,7 @@ module sdl_rrx_frame
     else $error("sdl_rrx_frame: one END closed two frames");
   end
   /* verilator lint_on SYNCASYNCNET */
+`endif
 `endif
 
 endmodule

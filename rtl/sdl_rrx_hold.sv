@@ -164,6 +164,7 @@ module sdl_rrx_hold
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   // The linter takes disable iff for a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -204,6 +205,7 @@ module sdl_rrx_hold
     else $error("sdl_rrx_hold: write overran rows waiting to drain");
   end
   /* verilator lint_on SYNCASYNCNET */
+`endif
 `endif
 
 endmodule

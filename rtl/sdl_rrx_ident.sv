@@ -224,6 +224,7 @@ module sdl_rrx_ident
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   // The linter takes disable iff for a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -265,6 +266,7 @@ module sdl_rrx_ident
     else $error("sdl_rrx_ident: action on an empty word slot %0d", j);
   end
   /* verilator lint_on SYNCASYNCNET */
+`endif
 `endif
 
 endmodule

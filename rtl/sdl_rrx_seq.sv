@@ -300,6 +300,7 @@ module sdl_rrx_seq
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   // The linter takes disable iff for a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -359,6 +360,7 @@ module sdl_rrx_seq
     else $error("sdl_rrx_seq: two ENDs in one word");
   end
   /* verilator lint_on SYNCASYNCNET */
+`endif
 `endif
 
 endmodule

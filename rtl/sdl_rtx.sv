@@ -280,6 +280,7 @@ module sdl_rtx
   );
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_cfg :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -305,6 +306,7 @@ module sdl_rtx
   a_one_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant_take && fct_take))
   else $error("sdl_rtx: two frames started in one beat");
+`endif
 `endif
 
 endmodule

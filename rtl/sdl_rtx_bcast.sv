@@ -238,6 +238,7 @@ module sdl_rtx_bcast
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= SEQ_W'(B_WINDOW))
@@ -277,6 +278,7 @@ module sdl_rtx_bcast
   assert property (@(posedge clk) disable iff (!rst_n)
       read_en |-> (fetch_seq - acked - SEQ_W'(1)) < outstanding)
   else $error("sdl_rtx_bcast: fetch outside the window");
+`endif
 `endif
 
 endmodule

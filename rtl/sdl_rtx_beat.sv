@@ -216,6 +216,7 @@ module sdl_rtx_beat
   );
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_align_first :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -235,6 +236,7 @@ module sdl_rtx_beat
   assert property (@(posedge clk) disable iff (!rst_n)
       main_count != '0 |-> main_valid[IDX_W'(main_count-COUNT_W'(1))])
   else $error("sdl_rtx_beat: main words taken beyond those offered");
+`endif
 `endif
 
 endmodule

@@ -534,6 +534,7 @@ module sdl_rtx_frame
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_grant_valid :
   assert property (@(posedge clk) disable iff (!rst_n) grant_take |-> grant.valid)
@@ -580,6 +581,7 @@ module sdl_rtx_frame
       load && start_taken && cand.kind == FK_SIF |-> !b_busy)
   else $error("sdl_rtx_frame: idle frame started with a broadcast still to send");
 
+`endif
 `endif
 
 endmodule

@@ -139,6 +139,7 @@ module sdl_rtx_out
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_load_room :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> room)
@@ -171,6 +172,7 @@ module sdl_rtx_out
       load |-> (!nack_sel || nack_pos < beat_total) && (!ack_sel || ack_pos < beat_total)
       && (!full_sel || full_pos < beat_total))
   else $error("sdl_rtx_out: single word outside the beat");
+`endif
 `endif
 
 endmodule

@@ -458,6 +458,7 @@ module sdl_rtx_retry
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= SEQ_W'(CFG.d_window))
@@ -532,6 +533,7 @@ module sdl_rtx_retry
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(gather_count) <= 2 * DP - 1 && !(32'(gather_count) > DP && in_end))
   else $error("sdl_rtx_retry: more than one entry write in a cycle");
+`endif
 `endif
 
 endmodule

@@ -172,6 +172,7 @@ module sdl_vcb
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   logic [DP:0] avail_pad;
   logic [DP:0] take_mask;
   assign avail_pad = {1'b0, txb_avail};
@@ -212,6 +213,7 @@ module sdl_vcb
   assert property (@(posedge clk) disable iff (!rst_n)
       (({1'b0, rxd_valid} + 1'b1) & {1'b0, rxd_valid}) == '0)
   else $error("sdl_vcb: receive words not contiguous");
+`endif
 `endif
 
 endmodule

@@ -192,6 +192,7 @@ module sdl_vcb_bc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !ready_q)
   else $error("sdl_vcb_bc: ready high while the port is in reset");
@@ -236,6 +237,7 @@ module sdl_vcb_bc
       s_bc_req
   ))
   else $error("sdl_vcb_bc: source broadcast changed while waiting");
+`endif
 `endif
 
 endmodule

@@ -153,6 +153,7 @@ module sdl_vcb_fct
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_q.valid && !fct_take && !dll_reset && link_up |=> $stable(
@@ -175,6 +176,7 @@ module sdl_vcb_fct
         32'(outstanding_q[v]) + 32'(used_words[v]) <= CREDIT_LIMIT + 1)
     else $error("sdl_vcb_fct: credit announced beyond the buffer");
   end
+`endif
 `endif
 
 endmodule

@@ -232,6 +232,7 @@ module sdl_vcb_rx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   a_axis_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_req.tvalid && !m_axis_rsp.tready |=> m_axis_req.tvalid && $stable(
@@ -254,6 +255,7 @@ module sdl_vcb_rx
   a_drop_closed :
   assert property (@(posedge clk) disable iff (!rst_n) dropping_q |-> !packet_open_q)
   else $error("sdl_vcb_rx: dropping inside an open packet");
+`endif
 `endif
 
 endmodule

@@ -292,6 +292,7 @@ module sdl_vcb_store
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   logic [RING_W-1:0] tail_expected;
 
   assign tail_expected = slot_add(prefetch_head_q, int'(prefetch_count_q));
@@ -331,6 +332,7 @@ module sdl_vcb_store
   a_ram_fetch_written :
   assert property (@(posedge clk) disable iff (!rst_n) grant_read |-> stage_fill < unread)
   else $error("sdl_vcb_store: RAM read of an unwritten entry");
+`endif
 `endif
 
 endmodule

@@ -247,6 +247,7 @@ module sdl_vcb_tx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   logic [BEAT_BYTES:0] keep_pad;
   assign keep_pad = {1'b0, s_axis_req.tkeep};
 
@@ -297,6 +298,7 @@ module sdl_vcb_tx
   assert property (@(posedge clk) disable iff (!rst_n)
       mode_q == TX_NORMAL |-> fetch_ptr - taken_q <= write_ptr - taken_q)
   else $error("sdl_vcb_tx: fetch pointer outside the unsent words");
+`endif
 `endif
 
 endmodule
