@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --no-synthesis-define -D FORMAL -F rtl/sdl.f sdl_fv_deskew.sv --top sdl_fv_deskew
+read_slang --no-synthesis-define -D FORMAL -D SDL_FORMAL -F rtl/sdl.f sdl_fv_deskew.sv --top sdl_fv_deskew
 prep -top sdl_fv_deskew
 
 [files]

@@ -6,7 +6,7 @@ depth 40
 smtbmc yices
 
 [script]
-read_slang --no-synthesis-define -D FORMAL -F rtl/sdl.f sdl_fv_eb.sv --top sdl_fv_eb
+read_slang --no-synthesis-define -D FORMAL -D SDL_FORMAL -F rtl/sdl.f sdl_fv_eb.sv --top sdl_fv_eb
 prep -top sdl_fv_eb
 
 [files]

@@ -1,29 +1,28 @@
 # FORMAL
 # SymbiYosys proofs in dv/formal, and cover runs that show each harness reaching the case
 # it is written for. Yosys does not accept the implication assertions at the end of the
-# RTL modules, so the proofs read a copy of rtl/ in which those blocks are switched off.
-# The RAM wrappers keep their behavioral models, because SYNTHESIS is not set.
-FORMAL_PROOFS := deskew eb eb_two_clocks mac retry \
-  deskew_cover eb_cover eb_two_clocks_cover mac_cover retry_cover
+# RTL modules, so the proofs define SDL_FORMAL, which leaves out those blocks and nothing
+# else. The RAM wrappers keep their behavioral models, because SYNTHESIS is not set.
+FORMAL_PROOFS := deskew eb eb_two_clocks mac retry rrx \
+  deskew_cover eb_cover eb_two_clocks_cover mac_cover retry_cover rrx_cover
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SIM_SEEDS := 1 2 3
 SBY ?= sby
 
-.PHONY: formal formal-proofs formal-sim
+.PHONY: formal formal-guards formal-proofs formal-sim
 
-formal: formal-proofs formal-sim
+formal: formal-guards formal-proofs formal-sim
 
-$(FORMAL_DIR)/rtl/sdl.f: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
-	@rm -rf $(FORMAL_DIR)/rtl
-	@mkdir -p $(FORMAL_DIR)/rtl
-	@cp rtl/*.sv rtl/*.svh rtl/sdl.f $(FORMAL_DIR)/rtl/
-	@sed -i 's/^`ifndef SYNTHESIS$$/`ifdef SDL_RTL_SVA/' $(FORMAL_DIR)/rtl/*.sv
+# Every block that SDL_FORMAL leaves out must hold assertions and their own helpers only.
+formal-guards:
+	@python3 dv/formal/check_guards.py rtl/*.sv
 
-formal-proofs: $(FORMAL_DIR)/rtl/sdl.f
+formal-proofs: formal-guards
+	@mkdir -p $(FORMAL_DIR)
 	@failed=""; \
 	for p in $(FORMAL_PROOFS); do \
 	  start=$$(date +%s); \
-	  SDL_FORMAL_RTL=$(abspath $(FORMAL_DIR)/rtl) $(SBY) -f -d $(FORMAL_DIR)/$$p dv/formal/$$p.sby \
+	  SDL_FORMAL_RTL=$(abspath rtl) $(SBY) -f -d $(FORMAL_DIR)/$$p dv/formal/$$p.sby \
 	    > $(FORMAL_DIR)/$$p.log 2>&1; \
 	  status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$$p/status 2>/dev/null); \
 	  echo "formal $$p: $${status:-ERROR} in $$(( $$(date +%s) - start )) s"; \

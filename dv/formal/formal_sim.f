@@ -3,3 +3,4 @@ sdl_fv_eb.sv
 sdl_fv_mac.sv
 sdl_fv_sim.sv
 sdl_fv_retry.sv
+sdl_fv_rrx.sv

@@ -1,12 +1,12 @@
 [options]
 mode bmc
-depth 16
+depth 11
 
 [engines]
 abc bmc3
 
 [script]
-read_slang --no-synthesis-define -D FORMAL -F rtl/sdl.f sdl_fv_retry.sv --top sdl_fv_retry
+read_slang --no-synthesis-define -D FORMAL -D SDL_FORMAL -F rtl/sdl.f sdl_fv_retry.sv --top sdl_fv_retry
 prep -top sdl_fv_retry
 
 [files]

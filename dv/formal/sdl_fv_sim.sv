@@ -208,67 +208,120 @@ module sdl_fv_sim;
     end
   end
 
-  // DATA RETRY BUFFER
-  logic        retry_flush = 1'b0;
-  logic        retry_rewind = 1'b0;
-  logic        retry_nack = 1'b0;
-  logic [ 2:0] retry_nack_offset = '0;
-  logic        retry_ack_valid = 1'b0;
-  logic        retry_ack_space = 1'b0;
-  logic [ 2:0] retry_ack_offset = '0;
-  logic        retry_alloc = 1'b0;
-  logic        retry_alloc_fct = 1'b0;
-  logic [ 1:0] retry_alloc_length = '0;
-  logic        retry_word = 1'b0;
-  logic [35:0] retry_word_data = '0;
-  logic        retry_cut = 1'b0;
-  logic        retry_frame_pop = 1'b0;
-  logic        retry_word_pop = 1'b0;
-  logic        retry_mark = 1'b0;
+  // DATA RETRY PATH
+  logic       retry_dll_reset = 1'b0;
+  logic       retry_mask_change = 1'b0;
+  logic       retry_grant = 1'b0;
+  logic       retry_grant_vc = 1'b0;
+  logic       retry_grant_long = 1'b0;
+  logic       retry_fct = 1'b0;
+  logic       retry_fct_vc = 1'b0;
+  logic [1:0] retry_fct_mult = '0;
+  logic       retry_word_avail = 1'b0;
+  logic [1:0] retry_word_data = '0;
+  logic       retry_slot_cut = 1'b0;
+  logic [1:0] retry_slot_mask = '0;
+  logic       retry_nack = 1'b0;
+  logic       retry_nack_pol = 1'b0;
+  logic [2:0] retry_nack_offset = '0;
+  logic       retry_ack = 1'b0;
+  logic       retry_ack_space = 1'b0;
+  logic [2:0] retry_ack_offset = '0;
+  logic       retry_load = 1'b0;
+  logic       retry_take_word = 1'b0;
+  logic       retry_b_busy = 1'b0;
 
-  sdl_fv_retry #(
-      .RETRY_WORDS(8),
-      .LENGTH_W   (2),
-      .OFFSET_W   (3),
-      .DATA_BITS  (32)
-  ) u_retry (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .flush            (retry_flush),
-      .rewind           (retry_rewind),
-      .nack_request     (retry_nack),
-      .nack_offset      (retry_nack_offset),
-      .ack_valid        (retry_ack_valid),
-      .ack_space        (retry_ack_space),
-      .ack_offset       (retry_ack_offset),
-      .alloc_request    (retry_alloc),
-      .alloc_fct        (retry_alloc_fct),
-      .alloc_length     (retry_alloc_length),
-      .word_request     (retry_word),
-      .word_data        (retry_word_data[31:0]),
-      .cut_request      (retry_cut),
-      .frame_pop_request(retry_frame_pop),
-      .word_pop_request (retry_word_pop),
-      .mark_word        (retry_mark)
+  sdl_fv_retry u_retry (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dll_reset          (retry_dll_reset),
+      .mask_change_request(retry_mask_change),
+      .grant_request      (retry_grant),
+      .grant_vc           (retry_grant_vc),
+      .grant_long         (retry_grant_long),
+      .fct_request        (retry_fct),
+      .fct_vc             (retry_fct_vc),
+      .fct_mult           (retry_fct_mult),
+      .word_avail         (retry_word_avail),
+      .word_data          (retry_word_data),
+      .slot_cut           (retry_slot_cut),
+      .slot_mask          (retry_slot_mask),
+      .nack_request       (retry_nack),
+      .nack_pol           (retry_nack_pol),
+      .nack_offset        (retry_nack_offset),
+      .ack_request        (retry_ack),
+      .ack_space          (retry_ack_space),
+      .ack_offset         (retry_ack_offset),
+      .load_request       (retry_load),
+      .word_request       (retry_take_word),
+      .b_busy             (retry_b_busy)
   );
 
   always @(negedge clk) begin
-    retry_flush        <= chance(2000);
-    retry_rewind       <= chance(60);
-    retry_nack         <= !chance(4);
-    retry_nack_offset  <= 3'($urandom);
-    retry_ack_valid    <= chance(12);
-    retry_ack_space    <= chance(8);
-    retry_ack_offset   <= 3'($urandom);
-    retry_alloc        <= chance(3);
-    retry_alloc_fct    <= chance(6);
-    retry_alloc_length <= 2'($urandom);
-    retry_word         <= !chance(5);
-    retry_word_data    <= 36'($urandom);
-    retry_cut          <= chance(10);
-    retry_frame_pop    <= chance(2);
-    retry_word_pop     <= !chance(4);
-    retry_mark         <= chance(3);
+    retry_dll_reset   <= chance(3000);
+    retry_mask_change <= chance(400);
+    retry_grant       <= chance(2);
+    retry_grant_vc    <= chance(2);
+    retry_grant_long  <= chance(2);
+    retry_fct         <= chance(6);
+    retry_fct_vc      <= chance(2);
+    retry_fct_mult    <= 2'($urandom);
+    retry_word_avail  <= !chance(4);
+    retry_word_data   <= 2'($urandom);
+    retry_slot_cut    <= chance(50);
+    retry_slot_mask   <= 2'($urandom);
+    retry_nack        <= chance(40);
+    retry_nack_pol    <= chance(2);
+    retry_nack_offset <= 3'($urandom);
+    retry_ack         <= chance(8);
+    retry_ack_space   <= chance(8);
+    retry_ack_offset  <= 3'($urandom);
+    retry_load        <= !chance(5);
+    retry_take_word   <= !chance(5);
+    retry_b_busy      <= chance(10);
+  end
+
+  // RECEIVE DELIVERY
+  logic rrx_send = 1'b0;
+  logic rrx_new_frame = 1'b0;
+  logic rrx_idle_frame = 1'b0;
+  logic rrx_corrupt = 1'b0;
+  logic rrx_lose = 1'b0;
+  logic rrx_bad_crc = 1'b0;
+  logic rrx_link_restart = 1'b0;
+  logic rrx_ack_send = 1'b0;
+  logic rrx_nack_send = 1'b0;
+  logic rrx_ack_deliver = 1'b0;
+  logic rrx_nack_deliver = 1'b0;
+
+  sdl_fv_rrx u_rrx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .send_request      (rrx_send),
+      .new_frame_request (rrx_new_frame),
+      .idle_frame_request(rrx_idle_frame),
+      .corrupt           (rrx_corrupt),
+      .lose              (rrx_lose),
+      .bad_crc           (rrx_bad_crc),
+      .link_restart      (rrx_link_restart),
+      .ack_send_request  (rrx_ack_send),
+      .nack_send_request (rrx_nack_send),
+      .ack_deliver       (rrx_ack_deliver),
+      .nack_deliver      (rrx_nack_deliver)
+  );
+
+  always @(negedge clk) begin
+    rrx_send         <= !chance(4);
+    rrx_new_frame    <= chance(2);
+    rrx_idle_frame   <= chance(4);
+    rrx_corrupt      <= chance(200);
+    rrx_lose         <= chance(300);
+    rrx_bad_crc      <= chance(100);
+    rrx_link_restart <= chance(5000);
+    rrx_ack_send     <= chance(8);
+    rrx_nack_send    <= chance(4);
+    rrx_ack_deliver  <= chance(3);
+    rrx_nack_deliver <= chance(3);
   end
 
   // RUN
@@ -279,13 +332,19 @@ module sdl_fv_sim;
   int unsigned mac_takes;
   int unsigned retry_checked;
   int unsigned retry_resent;
+  int unsigned retry_second;
+  int unsigned rrx_delivered;
+  int unsigned rrx_nack_checked;
 
   always @(posedge clk) begin
     if (rst_n) begin
       deskew_checked <= deskew_checked + 32'(u_deskew.first_out) + 32'(u_deskew.second_out);
       mac_takes <= mac_takes + 32'(u_mac.take);
-      retry_checked <= retry_checked + 32'(u_retry.word_check);
-      retry_resent <= retry_resent + 32'(u_retry.frame_pop);
+      retry_checked <= retry_checked + 32'(u_retry.resent_payload);
+      retry_resent <= retry_resent + 32'(u_retry.resent_start);
+      retry_second <= retry_second + 32'(u_retry.nack_in_resend);
+      rrx_delivered <= rrx_delivered + 32'(u_rrx.rxd_valid[0]);
+      rrx_nack_checked <= rrx_nack_checked + 32'(u_rrx.nack_check);
     end
   end
 
@@ -308,6 +367,9 @@ module sdl_fv_sim;
     mac_takes = 0;
     retry_checked = 0;
     retry_resent = 0;
+    retry_second = 0;
+    rrx_delivered = 0;
+    rrx_nack_checked = 0;
     resets = 0;
 
     repeat (4) @(negedge clk);
@@ -324,10 +386,13 @@ module sdl_fv_sim;
 
     $display("deskew words checked %0d, elastic buffer words checked %0d and %0d, MAC takes %0d",
              deskew_checked, eb_checked[0], eb_checked[1], mac_takes);
-    $display("retry frames resent %0d, tracked words resent %0d, resets %0d", retry_resent,
-             retry_checked, resets);
+    $display("retry frames resent %0d, words resent %0d, NACKs during a resend after a wrap %0d",
+             retry_resent, retry_checked, retry_second);
+    $display("receive words delivered %0d, NACK times checked %0d, resets %0d", rrx_delivered,
+             rrx_nack_checked, resets);
     if (deskew_checked < 1000 || eb_checked[0] < 1000 || eb_checked[1] < 1000 || mac_takes < 1000
-        || retry_resent < 1000 || retry_checked < 100) begin
+        || retry_resent < 1000 || retry_checked < 1000 || retry_second < 100
+        || rrx_delivered < 1000 || rrx_nack_checked < 100) begin
       $display("FAIL sdl_fv_sim %0d: too few checks", seed);
     end else begin
       $display("PASS sdl_fv_sim %0d", seed);

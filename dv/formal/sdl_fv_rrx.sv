@@ -1,0 +1,379 @@
+// Proof harness for delivery in sdl_rrx: a sender model on a lossy, corrupting line.
+module sdl_fv_rrx
+  import sdl_pkg::*;
+  import sdl_rrx_pkg::*;
+#(
+    localparam sdl_cfg_t CFG = '{
+        num_lanes: 1,
+        dp_words: 1,
+        num_vcs: 2,
+        retry_words: 4,
+        rx_vc_words: 256,
+        tx_vc_words: 128,
+        seq_w: 3,
+        d_window: 3,
+        desc_entries: 4,
+        b_window: 4
+    },
+    localparam int unsigned SEQ_BITS = CFG.seq_w,
+    localparam int unsigned INDEX_W = 6  // frames numbered without wrap
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic send_request,
+    input logic new_frame_request,
+    input logic idle_frame_request,
+    input logic corrupt,            // the word arrives as an error word
+    input logic lose,               // the word never arrives
+    input logic bad_crc,            // an END arrives with a wrong CRC
+    input logic link_restart,
+    input logic ack_send_request,
+    input logic nack_send_request,
+    input logic ack_deliver,
+    input logic nack_deliver
+);
+
+  typedef logic [SEQ_BITS-1:0] seq_t;
+  typedef logic [INDEX_W-1:0] index_t;
+
+  // SENDER
+  // Go-back-N by the rules of the specification. Frame i carries number i modulo the number
+  // space and 1 + i[0] payload words, each stamped with i and its position. After a NACK of
+  // the other polarity the sender sends the abort ALIGN word and resends from the frame
+  // after the NACK's number.
+  logic          s_pol_q;
+  index_t        s_base_q;  // oldest frame not acknowledged
+  index_t        s_next_q;  // next new frame
+  index_t        s_cursor_q;  // frame being sent or sent next
+  logic          s_in_frame_q;
+  logic   [ 1:0] s_position_q;
+  logic          s_idle_open_q;
+  logic          s_align_due_q;
+  logic   [15:0] s_crc_q;
+
+  function automatic logic [1:0] frame_len(input index_t index);
+    return 2'd1 + 2'(index[0]);
+  endfunction
+
+  function automatic seq_t number_of(input index_t index);
+    return index[SEQ_BITS-1:0];
+  endfunction
+
+  typedef enum logic [2:0] {
+    SEND_NONE,
+    SEND_ALIGN,
+    SEND_START,
+    SEND_PAYLOAD,
+    SEND_END,
+    SEND_IDLE
+  } send_e;
+
+  logic           nack_flips;
+  send_e          send_kind;
+  logic           send_new;
+  sdl_word_t      word;
+  logic    [15:0] start_param;
+  logic           sent;
+
+  always_comb begin
+    sdl_sdf_param_t sdf;
+    sdl_sif_param_t sif;
+    sdf = '{zero: '0, vc: '0, pol: s_pol_q, seq: SEQ_W'(number_of(s_cursor_q))};
+    sif = '{zero: 1'b0, last_b: SEQ_W'(seq_t'('1)), pol: s_pol_q,
+        last_d: SEQ_W'(number_of(s_next_q - index_t'(1)))};
+    send_kind = SEND_NONE;
+    send_new = 1'b0;
+    word = '0;
+    start_param = sdf;
+    if (s_align_due_q) begin
+      send_kind = SEND_ALIGN;
+      word = cw_word(CW_ALIGN, 16'(1 << ABORT_BIT));
+    end else if (s_in_frame_q && s_position_q != frame_len(s_cursor_q)) begin
+      send_kind = SEND_PAYLOAD;
+      word = '{k: '0, data: 32'({s_cursor_q, s_position_q[0]})};
+    end else if (s_in_frame_q || s_idle_open_q) begin
+      send_kind = SEND_END;
+      word = cw_word(CW_END, bad_crc ? ~s_crc_q : s_crc_q);
+    end else if (s_cursor_q != s_next_q) begin
+      send_kind = SEND_START;
+      word = cw_word(CW_SDF, sdf);
+    end else if (new_frame_request && s_next_q - s_base_q < index_t'(CFG.d_window)) begin
+      send_kind = SEND_START;
+      send_new = 1'b1;
+      word = cw_word(CW_SDF, sdf);
+    end else if (idle_frame_request) begin
+      send_kind = SEND_IDLE;
+      start_param = sif;
+      word = cw_word(CW_SIF, sif);
+    end
+  end
+
+  assign sent = send_request && send_kind != SEND_NONE && !nack_flips;
+
+  // LINE
+  sdl_word_t [0:0] rx_words;
+  logic      [0:0] rx_valid;
+  logic      [0:0] rx_err;
+
+  assign rx_words[0] = word;
+  assign rx_valid[0] = sent && !lose;
+  assign rx_err[0] = corrupt;
+
+  // UNIT UNDER TEST
+  logic                     frame_accepted;
+  sdl_ack_t                 ack_rx;
+  sdl_nack_t                nack_rx;
+  logic                     full_rx;
+  sdl_ack_req_t             ack_req;
+  sdl_ack_sent_t            ack_sent;
+  sdl_word_t    [      0:0] rxd_words;
+  logic         [      0:0] rxd_valid;
+  logic         [ VC_W-1:0] rxd_vc;
+  sdl_bc_req_t              bc_rx;
+  sdl_fct_t                 fct_rx;
+  sdl_rrx_ev_t              ev;
+
+  logic unused_outputs;
+  assign unused_outputs = ^{frame_accepted, ack_rx, nack_rx, full_rx, bc_rx, fct_rx, ev};
+
+  assign ack_sent = '{
+          ack_d: ack_send_request && ack_req.d_pending,
+          ack_b: 1'b0,
+          nack: nack_send_request && ack_req.nack_pending
+      };
+
+  sdl_rrx #(
+      .CFG(CFG)
+  ) u_rrx (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rx_words      (rx_words),
+      .rx_valid      (rx_valid),
+      .rx_err        (rx_err),
+      .link_up       (1'b1),
+      .dll_reset     (1'b0),
+      .link_restart  (link_restart),
+      .frame_accepted(frame_accepted),
+      .ack_rx        (ack_rx),
+      .nack_rx       (nack_rx),
+      .full_rx       (full_rx),
+      .ack_req       (ack_req),
+      .ack_sent      (ack_sent),
+      .rxd_words     (rxd_words),
+      .rxd_valid     (rxd_valid),
+      .rxd_vc        (rxd_vc),
+      .bc_rx         (bc_rx),
+      .bc_exit       (1'b0),
+      .fct_rx        (fct_rx),
+      .ev            (ev)
+  );
+
+  // REVERSE CHANNEL
+  // The ACK and NACK words sent back wait in one slot each. A word not delivered before the
+  // next one of its kind is lost.
+  logic ack_flight_q;
+  seq_t ack_flight_seq_q;
+  logic nack_flight_q;
+  logic nack_flight_pol_q;
+  seq_t nack_flight_last_q;
+  logic ack_arrives;
+  logic nack_arrives;
+
+  assign ack_arrives = ack_flight_q && ack_deliver;
+  assign nack_arrives = nack_flight_q && nack_deliver;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_flight_q <= 1'b0;
+      ack_flight_seq_q <= '0;
+      nack_flight_q <= 1'b0;
+      nack_flight_pol_q <= 1'b0;
+      nack_flight_last_q <= '0;
+    end else begin
+      if (ack_sent.ack_d) begin
+        ack_flight_q <= 1'b1;
+        ack_flight_seq_q <= seq_t'(ack_req.d_seq);
+      end else if (ack_arrives) begin
+        ack_flight_q <= 1'b0;
+      end
+      if (ack_sent.nack) begin
+        nack_flight_q <= 1'b1;
+        nack_flight_pol_q <= ack_req.nack_pol;
+        nack_flight_last_q <= seq_t'(ack_req.nack_last_d);
+      end else if (nack_arrives) begin
+        nack_flight_q <= 1'b0;
+      end
+    end
+  end
+
+  // cumulative release, a NACK's number winning over an ACK of the same cycle when later
+  seq_t   base_number_before;
+  seq_t   ack_distance;
+  seq_t   nack_distance;
+  index_t held;
+  index_t base_next;
+
+  assign base_number_before = number_of(s_base_q - index_t'(1));
+  assign ack_distance = ack_flight_seq_q - base_number_before;
+  assign nack_distance = nack_flight_last_q - base_number_before;
+  assign held = s_next_q - s_base_q;
+  assign nack_flips = nack_arrives && nack_flight_pol_q != s_pol_q;
+
+  always_comb begin
+    base_next = s_base_q;
+    if (ack_arrives && ack_distance != '0 && index_t'(ack_distance) <= held) begin
+      base_next = s_base_q + index_t'(ack_distance);
+    end
+    if (nack_flips && nack_distance != '0 && index_t'(nack_distance) <= held
+        && (!ack_arrives || nack_distance > ack_distance || index_t'(ack_distance) > held)) begin
+      base_next = s_base_q + index_t'(nack_distance);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_pol_q <= 1'b0;
+      s_base_q <= '0;
+      s_next_q <= '0;
+      s_cursor_q <= '0;
+      s_in_frame_q <= 1'b0;
+      s_position_q <= '0;
+      s_idle_open_q <= 1'b0;
+      s_align_due_q <= 1'b0;
+      s_crc_q <= '0;
+    end else if (nack_flips) begin
+      s_base_q <= base_next;
+      s_pol_q <= nack_flight_pol_q;
+      s_cursor_q <= base_next;
+      s_in_frame_q <= 1'b0;
+      s_idle_open_q <= 1'b0;
+      s_align_due_q <= 1'b1;
+    end else begin
+      s_base_q <= base_next;
+      // frames released meanwhile are skipped once the frame on its way has ended
+      if (!s_in_frame_q && base_next - s_cursor_q <= held) begin
+        s_cursor_q <= base_next;
+      end
+      if (sent) begin
+        unique case (send_kind)
+          SEND_ALIGN: s_align_due_q <= 1'b0;
+          SEND_START: begin
+            s_in_frame_q <= 1'b1;
+            s_position_q <= '0;
+            s_crc_q <= crc16_bits16(CRC16_INIT, start_param);
+            if (send_new) begin
+              s_next_q <= s_next_q + index_t'(1);
+            end
+          end
+          SEND_PAYLOAD: begin
+            s_position_q <= s_position_q + 2'd1;
+            s_crc_q <= crc16_word(s_crc_q, word);
+          end
+          SEND_END: begin
+            s_idle_open_q <= 1'b0;
+            if (s_in_frame_q) begin
+              s_in_frame_q <= 1'b0;
+              s_cursor_q <= s_cursor_q + index_t'(1);
+            end
+          end
+          SEND_IDLE: begin
+            s_idle_open_q <= 1'b1;
+            s_crc_q <= crc16_bits16(CRC16_INIT, start_param);
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // DELIVERY CHECK
+  // Words leave in frame order from frame 0, each frame whole and once.
+  index_t d_index_q;
+  logic   d_position_q;
+  logic   delivery_ok;
+
+  assign delivery_ok = rxd_words[0] == sdl_word_t'({4'b0000, 32'({d_index_q, d_position_q})})
+      && rxd_vc == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_index_q <= '0;
+      d_position_q <= 1'b0;
+    end else if (rxd_valid[0]) begin
+      if (32'(d_position_q) + 1 == 32'(frame_len(d_index_q))) begin
+        d_index_q <= d_index_q + index_t'(1);
+        d_position_q <= 1'b0;
+      end else begin
+        d_position_q <= 1'b1;
+      end
+    end
+  end
+
+  // NACK TIME
+  // An error word that finds no retry episode under way asks for a NACK two cycles after it
+  // reached sdl_rrx, so the transmit side can load it in the third.
+  logic error_word_q1;
+  logic error_word_q2;
+  logic quiet_q1;  // no episode under way when the error word reached the sequence check
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_word_q1 <= 1'b0;
+      error_word_q2 <= 1'b0;
+      quiet_q1 <= 1'b0;
+    end else begin
+      error_word_q1 <= rx_valid[0] && rx_err[0];
+      error_word_q2 <= error_word_q1;
+      quiet_q1 <= !u_rrx.u_seq.state_q.episode;
+    end
+  end
+
+  logic nack_check;
+  assign nack_check = error_word_q2 && quiet_q1;
+
+  // CASES REACHED
+  logic nack_seen_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nack_seen_q <= 1'b0;
+    end else if (nack_flips) begin
+      nack_seen_q <= 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+  // PROPERTIES FOR THE PROOF
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      p_delivery : assert (!rxd_valid[0] || delivery_ok);
+      p_nack_time : assert (!nack_check || ack_req.nack_pending);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c_delivery : cover (rst_n && rxd_valid[0] && d_position_q);
+    c_nack_time : cover (rst_n && nack_check);
+    c_delivery_after_nack : cover (rst_n && rxd_valid[0] && nack_seen_q);
+  end
+`else
+  // SIMULATION TWINS
+  a_delivery :
+  assert property (@(posedge clk) disable iff (!rst_n) rxd_valid[0] |-> delivery_ok);
+
+  a_nack_time :
+  assert property (@(posedge clk) disable iff (!rst_n) nack_check |-> ack_req.nack_pending);
+`endif
+
+endmodule
