@@ -19,7 +19,7 @@ Parameters
    * - ``CFG``
      - ``SDL_CFG_LARGE``
      - ``num_lanes``, ``dp_words``, ``num_vcs``, ``retry_words``, ``rx_vc_words``,
-       ``tx_vc_words``
+       ``tx_vc_words``, ``seq_w``, ``d_window``, ``desc_entries``, ``b_window``
    * - ``axis_req_t``
      - ``sdl_axis64_req_t``
      - ``tvalid``, ``tdata[32*DP-1:0]``, ``tkeep[4*DP-1:0]``, ``tlast``, ``tuser``

@@ -76,15 +76,19 @@ Not yet tested
 - Verilator 5.052 does not count an ``if`` arm that ends in ``return`` inside a function,
   so three such ranges are excluded from the coverage figures
   (``dv/coverage/exclusions.tsv``).
-- The formal proof of the data retry buffer (``retry``, ``make formal``) is bounded to 16
-  cycles, because the sequence width and the 64 descriptors are fixed in the package, and
-  its frame builder is a model of the documented rules, not ``sdl_rtx_frame``.
+- The proofs of the retry path (``retry`` on ``sdl_rtx_frame`` with ``sdl_rtx_retry``,
+  ``rrx`` on ``sdl_rrx``, ``make formal``) are bounded at 11 and 15 cycles at 3-bit
+  numbers. Neither bound reaches a wrap of the numbers (about 24 cycles), and ``retry``
+  reaches a second NACK during a resend only with short frames, so these cases are shown
+  by the random simulation twins only. Each further cycle doubles the run time, ``abc
+  pdr`` gave no result in 25 minutes on ``retry``, and the invariants that k-induction
+  would need (retry RAM and descriptors against the model) are not written.
+- ``rrx`` drives data frames only (no broadcasts, FCT frames or ``dll_reset``), and proves
+  the NACK request two cycles after an error word. The third cycle, the NACK word loaded
+  by ``sdl_rtx``, is checked by ``retry_timing`` of ``make test-dll``, not proved.
 - The two-clock elastic buffer proof assumes equal clock frequencies and moves the
   synchronized pointers as whole words, so it covers neither a frequency offset nor bit
   skew.
-- The proofs read a copy of ``rtl/`` in which every ```ifndef SYNTHESIS`` block is switched
-  off, because Yosys does not take the implication assertions. Logic placed in such a
-  block would drop out of the proofs unnoticed.
 - ``make test`` simulates the behavioural RAM models only. The RAM wrappers as synthesis
   maps them are checked by ``make synth-ram-check``, which is not part of CI.
 - The mutant rows of ``sdl_mgmt`` are not part of CI. m27 is killed by

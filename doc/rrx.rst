@@ -147,7 +147,8 @@ current polarity, last + 1 - number in 1..64  duplicate, dropped silently, the e
 current polarity, any other number            the episode ends, then a sequence error
 ============================================  ===================================================
 
-Numbers are taken modulo 128. Broadcasts are checked against space B and the others
+Numbers are taken modulo 128, and in general modulo ``2 ** CFG.seq_w`` with a duplicate
+range of half that. Broadcasts are checked against space B and the others
 against space D. An idle frame of the current polarity ends the episode and is a sequence
 error when its ``last_d`` or ``last_b`` differs from our last accepted number, which is how
 a lost trailing frame is found. Because the numbers must match exactly, an idle frame has to

@@ -163,7 +163,8 @@ Both spaces start at number 0 with polarity 0, and the acknowledged numbers star
 - A new data frame or FCT takes the next D number when its start word is loaded.
 - A broadcast takes the next B number when ``bc_take`` pulses, which needs ``bc_req.valid``,
   ``link_up`` and room in the B window, and no NACK, mask change or DLL reset in the cycle.
-- The D window is full at 63 unacknowledged frames and the B window at 4. A D number counts
+- The D window is full at ``CFG.d_window`` unacknowledged frames (63) and the B window at
+  ``CFG.b_window`` (4). Numbers are ``CFG.seq_w`` bits wide (7). A D number counts
   as unacknowledged from its start word until an ACK or NACK covers it, and a B number
   from ``bc_take``.
 - ``bc_room`` is set when the B window will have fewer than 4 unacknowledged broadcasts in
@@ -190,8 +191,8 @@ fits. A grant whose length does not fit waits, and FULL is sent while it waits.
 
 Each D number has a descriptor (FCT or data, VC, multiplier, first entry) written when its
 start word is loaded, a length written when the END of a data frame is loaded, and a second
-copy of the first entry for the release path. The tables have 64 entries indexed by the low
-six bits of the number. They are flip-flop arrays behind ``sdl_ram_1r1w``.
+copy of the first entry for the release path. The tables have ``CFG.desc_entries``
+entries (64 in both builds) indexed by the low bits of the number. They are flip-flop arrays behind ``sdl_ram_1r1w``.
 
 Release
 -------

@@ -36,7 +36,11 @@ Builds
 ------
 
 Both builds come from the same RTL and differ only in the configuration struct
-``sdl_cfg_t`` (``SDL_CFG_LARGE`` and ``SDL_CFG_SMALL`` in ``sdl_pkg``).
+``sdl_cfg_t`` (``SDL_CFG_LARGE`` and ``SDL_CFG_SMALL`` in ``sdl_pkg``). Both set the
+sequence width (``seq_w``) to 7 bits, the D window (``d_window``) to 63 frames, the
+descriptor count (``desc_entries``) to 64 and the B window (``b_window``) to 4 frames,
+the figures of this specification. The formal proofs set them smaller. The number fields
+of the words stay 7 bits wide, with the bits above ``seq_w`` zero.
 
 .. list-table::
    :header-rows: 1

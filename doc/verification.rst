@@ -1242,7 +1242,7 @@ Limits of the check
 Formal proofs
 -------------
 
-SymbiYosys proves the properties that simulation reaches worst on four units, at small
+SymbiYosys proves the properties that simulation reaches worst on five units, at small
 sizes. Each proof has a harness in ``dv/formal`` that instantiates the unit, leaves its
 inputs free apart from the rules listed below, and keeps its own account of what must
 come out. ``make formal-proofs`` runs every proof and fails on a failed, undecided or
@@ -1251,10 +1251,20 @@ Yosys takes a formal property as an immediate assertion or a clocked assertion o
 expression, so each harness writes its properties that way over registered history and
 repeats them as concurrent SVA for Verilator.
 
-Yosys does not accept the implication assertions at the end of the RTL modules, so the
-proofs read a copy of ``rtl/`` in which those blocks are switched off (the make target
-makes the copy in the build folder). ``SYNTHESIS`` is not defined, so the RAM wrappers
-use their behavioral models.
+Yosys does not accept the implication assertions at the end of the RTL modules. Each of
+those blocks sits inside ```ifndef SDL_FORMAL`` within its ```ifndef SYNTHESIS``, and the
+proofs read ``rtl/`` itself with ``SDL_FORMAL`` defined. ``SYNTHESIS`` is not defined, so
+the RAM wrappers use their behavioral models. ``make formal-guards``, which runs first,
+checks with ``dv/formal/check_guards.py`` that every ``SDL_FORMAL`` block of ``rtl/``
+holds only assertions, covers, assumptions and signals declared in the block itself, and
+fails on an assignment to any other signal or on an instance, so no logic can drop out of
+a proof. A fault planted in a copy (an ``assign`` to a retry buffer register inside the
+block) made it fail.
+
+The proofs of the retry path run the RTL at a small size. The sequence width, the D
+window, the descriptor count and the broadcast window are fields of ``sdl_cfg_t``
+(``seq_w``, ``d_window``, ``desc_entries``, ``b_window``), which both builds set to 7, 63,
+64 and 4, and the data retry buffer is ``retry_words`` as before.
 
 .. list-table::
    :header-rows: 1
@@ -1289,20 +1299,103 @@ use their behavioral models.
      - k-induction, depth 6
      - proved
    * - ``retry``
-     - ``sdl_rtx_retry``, 4 entries of one word, frames of 1 or 2 words
-     - a tracked payload word comes back unchanged in every resend while its frame is
-       unacknowledged, a resent frame keeps its length, resends start at the oldest
-       unacknowledged frame and go up one number at a time, skipping only acknowledged
-       frames, no frame is offered without a rewind
-     - BMC, 16 cycles
-     - no failure within 16 cycles
+     - ``sdl_rtx_frame`` and ``sdl_rtx_retry`` together, one word per cycle, 3-bit
+       numbers, D window 3, 4 descriptors, 4 retry entries of one word, grants of 1 or 2
+       words, 2 VCs
+     - see `Retry path`_
+     - BMC, 11 cycles
+     - no failure within 11 cycles
+   * - ``rrx``
+     - ``sdl_rrx`` whole, one word per cycle, 3-bit numbers, data frames of 1 or 2 words
+     - see `Receive delivery`_
+     - BMC, 15 cycles
+     - no failure within 15 cycles
 
 ``make formal-proofs`` also runs one cover check per harness (``deskew_cover``,
-``eb_cover``, ``eb_two_clocks_cover``, ``mac_cover`` and ``retry_cover``), which fails
-unless the harness reaches its case under its rules: the second tracked word leaving a
-full FIFO, a tracked entry leaving after the storage address has wrapped (step 50 with two
-clocks), a take of all the remaining credit, and a resend of a tracked word after the
-retry buffer has been reused from its start (at cycle 13, within the 16 of ``retry``).
+``eb_cover``, ``eb_two_clocks_cover``, ``mac_cover``, ``retry_cover`` and
+``rrx_cover``), which fails unless the harness reaches its case under its rules: the
+second tracked word leaving a full FIFO, a tracked entry leaving after the storage address
+has wrapped (step 50 with two clocks), a take of all the remaining credit, and for the
+retry path the cases listed with each proof below.
+
+Retry path
+~~~~~~~~~~
+
+The ``retry`` harness (``dv/formal/sdl_fv_retry.sv``) wires the RTL's own frame builder
+and data retry buffer as ``sdl_rtx`` does, and watches the main words that the beat
+assembly loads. Its model, written from :doc:`rtx`, keeps the polarity, the next D
+number, the acknowledged number and every frame of the window as it was first sent
+(kind, VC, FCT multiplier, length and payload words). It applies ACK and NACK release by
+the rules of the specification, rolls back a first transmission cut by an abort, and after
+an abort expects the resend from the acknowledged number plus one. In every cycle these
+hold for the loaded main word:
+
+- start words come only between frames, and payload words and END only inside a data
+  frame of at most its granted length (``p_framing``);
+- after a NACK of the other polarity the next start word is the ALIGN word, and no ALIGN
+  word comes otherwise (``p_align``);
+- an SDF or SFCT carries the current polarity and either the next D number, once nothing
+  is left to resend, or the next number of the resend. An ACK may overtake the resend,
+  and then only frames up to the acknowledged one plus one that were already on their way
+  may still come, in order. No frame is sent twice in one resend and none is skipped
+  unless acknowledged (``p_number``);
+- a resent start word repeats the kind, VC and multiplier of the first transmission
+  (``p_resend_header``), each resent payload word repeats the first one (``p_resent_word``,
+  K flags and the low 16 bits, the rest being the END's CRC field in the same mux), and a
+  resent data frame ends after exactly as many words as the first (``p_resent_length``);
+- an idle frame carries the polarity and the last D number taken, and never starts while
+  frames are left to resend (``p_idle``);
+- END follows at least one payload word (``p_end_crc``). With the harness parameter
+  ``CHECK_CRC`` it also compares the CRC-16 of every END, which we leave off in
+  ``make formal`` because it makes each step several times slower.
+
+``retry_cover`` reaches, within 12 cycles, a resent payload word checked against the
+first transmission (step 11), a resent frame after an ACK overtook the resend (step 7)
+and a resent frame after a second NACK of the other polarity arrived during a resend
+(step 8).
+
+The proof is bounded at 11 cycles, which covers a resend of a data word and a second NACK
+during a resend, but not a wrap of the 3-bit numbers, which needs at least 8 frames
+(about 24 cycles) before the NACK. Each further cycle of the bounded check took about
+twice as long as the one before (10 cycles in 55 s, 11 in 127 s on the loaded machine),
+so a bound past the wrap does not fit the CI time. ``abc pdr`` ran for about 25 minutes
+on the loaded machine without a result and was stopped, and we have not written the
+invariants that k-induction would need (the retry RAM and descriptor contents against the
+model's table). The simulation twin covers the wrap and second NACKs by random
+stimulus (below).
+
+Receive delivery
+~~~~~~~~~~~~~~~~
+
+The ``rrx`` harness (``dv/formal/sdl_fv_rrx.sv``) drives the whole ``sdl_rrx`` from a
+go-back-N sender model. Frame i of the sender carries number i modulo 8 and 1 + (i mod 2)
+payload words, each stamped with i and its position. The sender keeps at most 3 frames
+unacknowledged, sends an idle frame with its last number when it has nothing to send,
+and after a NACK of the other polarity sends the abort ALIGN word and resends from the
+frame after the NACK's number. The line may turn any word into an error word (``rx_err``),
+lose any word, and give any END a wrong CRC, in any cycle. ``link_restart`` is free. The
+receiver's ACK and NACK requests are sent back when pending at free times, and each waits
+in a one-word slot until it is delivered to the sender or overwritten, so ACKs and NACKs
+are delayed and lost freely. The properties are:
+
+- every word on ``rxd_words`` is the next word of the frame stream from frame 0, so each
+  frame is delivered at most once, whole and in order, and no number is skipped
+  (``p_delivery``);
+- an error word that reaches ``sdl_rrx`` while no retry episode is under way sets
+  ``ack_req.nack_pending`` two cycles later (``p_nack_time``). ``sdl_rtx`` loads the NACK
+  word in that cycle when its output stage has room, no broadcast frame is open, no ALIGN
+  word of its own resend is due and 16 words have passed since its last NACK, as
+  :doc:`rtx` states, which gives the 3 cycles of the specification. That last step is not
+  part of this proof. ``retry_timing`` of ``make test-dll`` measures it.
+
+The premise of ``p_nack_time`` reads the episode flag of ``sdl_rrx_seq`` by hierarchical
+name. Broadcasts, FCT frames and ``dll_reset`` are not driven, and no word is corrupted
+into another valid word, because the solver would then forge a matching CRC.
+``rrx_cover`` reaches the NACK case (step 4), a delivery of a second payload word
+(step 12) and a delivery after the sender has taken a NACK and resent (step 12), all
+within the bound of 15 cycles. The bound does not reach a wrap of the numbers (8 frames,
+about 24 cycles), and it grows as ``retry`` does (14 cycles in 26 s, 15 in 57 s, 16 in
+155 s on the loaded machine).
 
 In one run of ``make formal`` from an empty build folder, on a machine whose 8 cores
 were loaded about four times over by other work, the proofs took 12, 2, 5, 9 and 30
@@ -1333,15 +1426,16 @@ Every harness holds reset in the first cycle and may assert it again at any time
   harness's credit is the announced words less the words taken plus the words refunded,
   counted from ``dll_reset`` without saturation up to 8191, so the unit's saturation at
   4095 is reached.
-- ``retry``: the harness plays the frame builder by the rules of :doc:`rtx`. A data frame
-  is given its whole length from the allocation pointer when that much space is free, its
-  payload follows at most one word a cycle and its END comes in a later cycle, possibly
-  early as after a slot cut. New frames wait while ``rs_active`` is set, and an abort rolls
-  back a frame whose END has not been loaded. The free space is taken from ``tail``
-  directly, which is earlier than the frame builder's registered count, so the harness
-  reuses space at least as soon as the unit can. The far end acknowledges and NACKs only
-  frames whose END has been loaded, with numbers up to 3 past the acknowledged one. The
-  resend stream is taken one frame at a time at any pace.
+- ``retry``: the VC buffer offers a free word (two free low bits, the rest zero) in any
+  cycle, ``grant`` is free apart from its length of 1 or 2 words and a VC below 2, and
+  ``sdl_mac``'s rule of no grant in the cycle after ``grant_take`` is kept. FCT requests,
+  ``slot_cut``, ``slot_mask``, ``mask_change``, ``dll_reset`` and ``b_busy`` are free. The
+  beat assembly loads in any cycle without an abort or DLL reset and takes the main word
+  when it is offered, or not. The far end acknowledges and NACKs only frames whose END
+  has been loaded at least once, or numbers outside the window, which the unit must
+  ignore, with either polarity on a NACK.
+- ``rrx``: the rules of the sender and the line are given under `Receive delivery`_.
+  ``link_up`` is held high and ``bc_exit`` low.
 
 The ``eb`` inductions also prove invariants that tie the harness counts to the pointers
 inside ``sdl_lane_eb``: the counts match the binary pointers, the Gray pointers match the
@@ -1360,7 +1454,9 @@ every taken frame in full, as the RTL assertions of ``sdl_mac`` expect. The two 
 buffers are written on clocks 100 ppm slower and 100 ppm faster than ``clk``, so here CC
 deletion and insertion are both needed. A run lasts 200,000 cycles with a reset about
 every 20,000. It fails unless each FIFO harness checked at least 1,000 tracked words, the
-MAC made 1,000 takes, and ``retry`` resent 1,000 frames and 100 tracked words.
+MAC made 1,000 takes, ``retry`` resent 1,000 frames and 1,000 payload words and saw 100
+NACKs of the other polarity arrive during a resend after the numbers had wrapped, and
+``rrx`` delivered 1,000 words and checked the NACK time 100 times.
 
 .. list-table::
    :header-rows: 1
@@ -1380,9 +1476,11 @@ MAC made 1,000 takes, and ``retry`` resent 1,000 frames and 100 tracked words.
      - ``a_take_within_model``, ``a_credit_within_model`` in ``sdl_fv_mac``
    * - ``mac``: ``p_grant_within_credit``, ``p_grant_vc``
      - ``a_grant_within_credit``, ``a_grant_vc`` in ``sdl_mac``
-   * - ``retry``: ``p_resent_word``, ``p_resent_length``, ``p_resend_order``,
-       ``p_resend_after_rewind``
+   * - ``retry``: ``p_framing``, ``p_align``, ``p_number``, ``p_resend_header``,
+       ``p_resent_word``, ``p_resent_length``, ``p_end_crc``, ``p_idle``
      - ``a_`` assertions of the same names in ``sdl_fv_retry``
+   * - ``rrx``: ``p_delivery``, ``p_nack_time``
+     - ``a_delivery``, ``a_nack_time`` in ``sdl_fv_rrx``
 
 Seeds 1, 2 and 3 pass, each in a few seconds. With the read address of the elastic
 buffer storage moved by one entry, the simulation stops on ``a_first_in_order``.
@@ -1442,13 +1540,15 @@ which ``make formal`` also counts as a failure.
 Limits of the proofs
 ~~~~~~~~~~~~~~~~~~~~
 
-- ``retry`` is bounded. Sixteen cycles reach a resend of a word after the buffer has been
-  reused from its start (``retry_cover``). Longer cases, such as a second NACK during a
-  resend of several frames, may not fit.
-- The sequence width (7 bits) and the 64 descriptors of ``sdl_rtx_retry`` are fixed by the
-  package, which keeps that proof from closing by induction.
-- The ``retry`` harness is a model of the frame builder, not ``sdl_rtx_frame`` itself, so
-  the fit check and rollback of the real frame builder are not part of the proof.
+- ``retry`` and ``rrx`` are bounded at 11 and 15 cycles. Neither bound reaches a wrap of
+  the 3-bit numbers, and ``retry`` reaches a second NACK during a resend only of short
+  frames. Only the simulation twins run past the wrap.
+- ``retry`` checks the END CRC only with ``CHECK_CRC`` set, which ``make formal`` does
+  not set, and compares the low 16 bits and K flags of each resent payload word.
+- ``retry`` watches the main words at the beat assembly, so the output stage, broadcast
+  nesting and ``sdl_rtx_bcast`` are not part of it. ``rrx`` covers space D data frames
+  only, and the last cycle of the NACK path, in ``sdl_rtx``, is measured by a test and
+  not proved.
 - The clock model of ``eb_two_clocks`` moves a pointer copy through the synchronizers
   as a whole word, so it says nothing about metastability or skew between bits, which the
   Gray code is there for. ``eb`` proves the same properties with one clock.
