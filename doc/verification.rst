@@ -1258,8 +1258,9 @@ the RAM wrappers use their behavioral models. ``make formal-guards``, which runs
 checks with ``dv/formal/check_guards.py`` that every ``SDL_FORMAL`` block of ``rtl/``
 holds only assertions, covers, assumptions and signals declared in the block itself, and
 fails on an assignment to any other signal or on an instance, so no logic can drop out of
-a proof. A fault planted in a copy (an ``assign`` to a retry buffer register inside the
-block) made it fail.
+a proof. Faults planted in copies made it fail: an ``assign`` to a register of
+``sdl_rtx_retry`` inside its block, and an ``always_ff`` assignment to a register of
+``sdl_rtx_frame`` together with an instance of ``sdl_sync`` inside its block.
 
 The proofs of the retry path run the RTL at a small size. The sequence width, the D
 window, the descriptor count and the broadcast window are fields of ``sdl_cfg_t``
@@ -1372,7 +1373,9 @@ go-back-N sender model. Frame i of the sender carries number i modulo 8 and 1 + 
 payload words, each stamped with i and its position. The sender keeps at most 3 frames
 unacknowledged, sends an idle frame with its last number when it has nothing to send,
 and after a NACK of the other polarity sends the abort ALIGN word and resends from the
-frame after the NACK's number. The line may turn any word into an error word (``rx_err``),
+frame after the NACK's number. At any time it may also rewind as at a mask change, with
+the abort ALIGN word and a resend from its oldest unacknowledged frame in the same
+polarity, so the receiver sees frames it already has. The line may turn any word into an error word (``rx_err``),
 lose any word, and give any END a wrong CRC, in any cycle. ``link_restart`` is free. The
 receiver's ACK and NACK requests are sent back when pending at free times, and each waits
 in a one-word slot until it is delivered to the sender or overwritten, so ACKs and NACKs

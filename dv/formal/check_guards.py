@@ -92,10 +92,12 @@ def check_block(text):
             if names:
                 declared.add(names[-1])
     problems = []
-    for inst in re.finditer(r"^\s*([A-Za-z_]\w*)\s*(#\s*\()?", text, flags=re.M):
+    for inst in re.finditer(r"^\s*([A-Za-z_]\w*)", text, flags=re.M):
         word = inst.group(1)
-        if word not in KEYWORDS and re.match(r"\s*(#\s*\(.*?\))?\s*[A-Za-z_]\w*\s*\(",
-                                             text[inst.end(1):], flags=re.S):
+        rest = inst.end(1)
+        if re.match(r"\s*#", text[rest:]):
+            rest = skip_parens(text, rest)
+        if word not in KEYWORDS and re.match(r"\s*[A-Za-z_]\w*\s*\(", text[rest:]):
             problems.append("instance of " + word)
     # conditions and event controls, so that a comparison is not taken for an assignment
     body = remove_groups(text, r"\b(if|for|case)\s*\(|@\s*\(", False)

@@ -27,6 +27,7 @@ module sdl_fv_rrx
     input logic lose,               // the word never arrives
     input logic bad_crc,            // an END arrives with a wrong CRC
     input logic link_restart,
+    input logic rewind_request,     // resend from the oldest frame held, as at a mask change
     input logic ack_send_request,
     input logic nack_send_request,
     input logic ack_deliver,
@@ -40,7 +41,8 @@ module sdl_fv_rrx
   // Go-back-N by the rules of the specification. Frame i carries number i modulo the number
   // space and 1 + i[0] payload words, each stamped with i and its position. After a NACK of
   // the other polarity the sender sends the abort ALIGN word and resends from the frame
-  // after the NACK's number.
+  // after the NACK's number. A rewind, as at a mask change, resends from the oldest frame
+  // held with the same polarity, so the receiver sees frames it already has.
   logic          s_pol_q;
   index_t        s_base_q;  // oldest frame not acknowledged
   index_t        s_next_q;  // next new frame
@@ -108,7 +110,7 @@ module sdl_fv_rrx
     end
   end
 
-  assign sent = send_request && send_kind != SEND_NONE && !nack_flips;
+  assign sent = send_request && send_kind != SEND_NONE && !nack_flips && !rewind_request;
 
   // LINE
   sdl_word_t [0:0] rx_words;
@@ -248,6 +250,12 @@ module sdl_fv_rrx
       s_in_frame_q <= 1'b0;
       s_idle_open_q <= 1'b0;
       s_align_due_q <= 1'b1;
+    end else if (rewind_request) begin
+      s_base_q <= base_next;
+      s_cursor_q <= base_next;
+      s_in_frame_q <= 1'b0;
+      s_idle_open_q <= 1'b0;
+      s_align_due_q <= 1'b1;
     end else begin
       s_base_q <= base_next;
       // frames released meanwhile are skipped once the frame on its way has ended
@@ -315,6 +323,9 @@ module sdl_fv_rrx
   logic error_word_q1;
   logic error_word_q2;
   logic quiet_q1;  // no episode under way when the error word reached the sequence check
+  logic episode_now;
+
+  assign episode_now = u_rrx.u_seq.state_q.episode;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,7 +335,7 @@ module sdl_fv_rrx
     end else begin
       error_word_q1 <= rx_valid[0] && rx_err[0];
       error_word_q2 <= error_word_q1;
-      quiet_q1 <= !u_rrx.u_seq.state_q.episode;
+      quiet_q1 <= !episode_now;
     end
   end
 

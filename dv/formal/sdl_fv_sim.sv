@@ -289,6 +289,7 @@ module sdl_fv_sim;
   logic rrx_lose = 1'b0;
   logic rrx_bad_crc = 1'b0;
   logic rrx_link_restart = 1'b0;
+  logic rrx_rewind = 1'b0;
   logic rrx_ack_send = 1'b0;
   logic rrx_nack_send = 1'b0;
   logic rrx_ack_deliver = 1'b0;
@@ -304,6 +305,7 @@ module sdl_fv_sim;
       .lose              (rrx_lose),
       .bad_crc           (rrx_bad_crc),
       .link_restart      (rrx_link_restart),
+      .rewind_request    (rrx_rewind),
       .ack_send_request  (rrx_ack_send),
       .nack_send_request (rrx_nack_send),
       .ack_deliver       (rrx_ack_deliver),
@@ -318,6 +320,7 @@ module sdl_fv_sim;
     rrx_lose         <= chance(300);
     rrx_bad_crc      <= chance(100);
     rrx_link_restart <= chance(5000);
+    rrx_rewind       <= chance(500);
     rrx_ack_send     <= chance(8);
     rrx_nack_send    <= chance(4);
     rrx_ack_deliver  <= chance(3);
