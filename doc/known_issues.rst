@@ -77,10 +77,12 @@ Not yet tested
   so three such ranges are excluded from the coverage figures
   (``dv/coverage/exclusions.tsv``).
 - The proofs of the retry path (``retry`` on ``sdl_rtx_frame`` with ``sdl_rtx_retry``,
-  ``rrx`` on ``sdl_rrx``, ``make formal``) are bounded at 11 and 15 cycles at 3-bit
-  numbers. Neither bound reaches a wrap of the numbers (about 24 cycles), and ``retry``
-  reaches a second NACK during a resend only with short frames, so these cases are shown
-  by the random simulation twins only. Each further cycle doubles the run time, ``abc
+  ``rrx`` on ``sdl_rrx``, ``make formal``) are bounded at 12 and 15 cycles at 3-bit
+  numbers. Neither bound reaches a wrap of the numbers (about 24 cycles), ``retry``
+  checks only the first payload word of a resent frame (a word fetch fault that spares
+  the first word survives it, see :doc:`verification`), and it reaches a second NACK
+  during a resend only with short frames, so these cases are shown by the random
+  simulation twins only. Each further cycle doubles the run time, ``abc
   pdr`` gave no result in 25 minutes on ``retry``, and the invariants that k-induction
   would need (retry RAM and descriptors against the model) are not written.
 - ``rrx`` drives data frames only (no broadcasts, FCT frames or ``dll_reset``), and proves

@@ -1304,8 +1304,8 @@ window, the descriptor count and the broadcast window are fields of ``sdl_cfg_t`
        numbers, D window 3, 4 descriptors, 4 retry entries of one word, grants of 1 or 2
        words, 2 VCs
      - see `Retry path`_
-     - BMC, 11 cycles
-     - no failure within 11 cycles
+     - BMC, 12 cycles
+     - no failure within 12 cycles
    * - ``rrx``
      - ``sdl_rrx`` whole, one word per cycle, 3-bit numbers, data frames of 1 or 2 words
      - see `Receive delivery`_
@@ -1355,11 +1355,12 @@ first transmission (step 11), a resent frame after an ACK overtook the resend (s
 and a resent frame after a second NACK of the other polarity arrived during a resend
 (step 8).
 
-The proof is bounded at 11 cycles, which covers a resend of a data word and a second NACK
-during a resend, but not a wrap of the 3-bit numbers, which needs at least 8 frames
-(about 24 cycles) before the NACK. Each further cycle of the bounded check took about
-twice as long as the one before (10 cycles in 55 s, 11 in 127 s on the loaded machine),
-so a bound past the wrap does not fit the CI time. ``abc pdr`` ran for about 25 minutes
+The proof is bounded at 12 cycles (steps 0 to 11), which covers the first payload word of
+a resent data frame and a second NACK during a resend, but not the second payload word of
+a resent frame and not a wrap of the 3-bit numbers, which needs at least 8 frames (about
+24 cycles) before the NACK. Each further cycle of the bounded check took about twice as
+long as the one before (step 10 took 75 s, step 11 about 3.5 minutes and step 12 about
+6.5 minutes on the loaded machine), so a bound past the wrap does not fit the CI time. ``abc pdr`` ran for about 25 minutes
 on the loaded machine without a result and was stopped, and we have not written the
 invariants that k-induction would need (the retry RAM and descriptor contents against the
 model's table). The simulation twin covers the wrap and second NACKs by random
@@ -1485,7 +1486,10 @@ NACKs of the other polarity arrive during a resend after the numbers had wrapped
    * - ``rrx``: ``p_delivery``, ``p_nack_time``
      - ``a_delivery``, ``a_nack_time`` in ``sdl_fv_rrx``
 
-Seeds 1, 2 and 3 pass, each in a few seconds. With the read address of the elastic
+Seeds 1, 2 and 3 pass, each in a few seconds. In each of them ``retry`` resent about
+4,100 frames and 3,700 payload words and saw more than 200 NACKs arrive during a resend
+after a wrap, and ``rrx`` delivered about 34,000 words and checked the NACK time more than
+500 times. With the read address of the elastic
 buffer storage moved by one entry, the simulation stops on ``a_first_in_order``.
 
 Faults that the proofs catch
@@ -1531,21 +1535,42 @@ which ``make formal`` also counts as a failure.
      - a take no longer marks the pipeline stale
      - undecided on ``p_grant_within_credit``
    * - ``retry``
-     - rewind restarts one frame past the oldest unacknowledged one
-     - fails ``p_resend_order``
+     - ``sdl_rtx_retry``: the descriptor cursor restarts two past the acknowledged number
+       at a rewind
+     - fails ``p_idle`` (an idle frame while a frame is left to resend)
    * - ``retry``
-     - release reads the first entry of the wrong frame, so the tail runs ahead
-     - fails ``p_resent_word``
+     - ``sdl_rtx_retry``: the word fetch does not advance within a frame
+     - not caught within 13 cycles, see below
    * - ``retry``
-     - word fetch does not advance within a frame
-     - fails ``p_resent_word``
+     - ``sdl_rtx_frame``: an aborted first transmission does not give back its number
+     - fails ``p_idle`` at step 5 (the idle frame names a number never sent)
+   * - ``rrx``
+     - ``sdl_rrx_seq``: a repeat of the last accepted number is accepted again
+     - fails ``p_delivery`` at step 12
+   * - ``rrx``
+     - ``sdl_rrx_hold``: every END commits its frame, accepted or not
+     - fails ``p_delivery`` at step 11
+   * - ``rrx``
+     - ``sdl_rrx_seq``: an episode start does not request a NACK
+     - fails ``p_nack_time`` at step 4
+
+The ``retry`` harness with a model of the frame builder was replaced by the one above.
+Two of its faults (the rewind and the word fetch) were run again on the new harness, with
+a third in the frame builder. The word fetch fault shows only in the second payload word
+of a resent frame, which the bounded check does not reach in 13 cycles (757 s on the
+loaded machine). It is a survivor of the ``retry`` proof. TWIN_RESULT SBY reports an ``rrx``
+counterexample as ERROR, because converting its trace fails (an assertion in Yosys's
+witness tool), and ``make formal`` counts that as a failure as well. The failing
+assertion is the output number that ``abc bmc3`` names in the log. Each fault run took up
+to 12 minutes on the loaded machine, most of it after the counterexample was found.
 
 Limits of the proofs
 ~~~~~~~~~~~~~~~~~~~~
 
-- ``retry`` and ``rrx`` are bounded at 11 and 15 cycles. Neither bound reaches a wrap of
-  the 3-bit numbers, and ``retry`` reaches a second NACK during a resend only of short
-  frames. Only the simulation twins run past the wrap.
+- ``retry`` and ``rrx`` are bounded at 12 and 15 cycles. Neither bound reaches a wrap of
+  the 3-bit numbers, ``retry`` checks only the first payload word of a resent frame, and
+  it reaches a second NACK during a resend only of short frames. Only the simulation
+  twins run past these cases.
 - ``retry`` checks the END CRC only with ``CHECK_CRC`` set, which ``make formal`` does
   not set, and compares the low 16 bits and K flags of each resent payload word.
 - ``retry`` watches the main words at the beat assembly, so the output stage, broadcast
