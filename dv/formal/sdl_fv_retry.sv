@@ -212,9 +212,8 @@ module sdl_fv_retry
   );
 
   // STREAM MODEL
-  // Written from the rules of doc/rtx.rst. It watches the main words loaded into the beat,
-  // keeps every frame of the window as first sent, and numbers, acknowledges and rewinds
-  // on its own.
+  // The model watches the main words loaded into the beat, keeps every frame of the window
+  // as first sent, and numbers, acknowledges and rewinds on its own.
   typedef enum logic [2:0] {
     OPEN_NONE,
     OPEN_DATA,    // first transmission of a data frame
@@ -292,7 +291,7 @@ module sdl_fv_retry
       };
   assign nack_valid = nack_request && !nack_early;
 
-  // release by the rules of the specification, the later number winning
+  // release, the later number winning
   logic m_nack_act;
   logic m_abort;
   logic ack_in_window;

@@ -38,7 +38,7 @@ module sdl_fv_rrx
   typedef logic [INDEX_W-1:0] index_t;
 
   // SENDER
-  // Go-back-N by the rules of the specification. Frame i carries number i modulo the number
+  // Go-back-N. Frame i carries number i modulo the number
   // space and 1 + i[0] payload words, each stamped with i and its position. After a NACK of
   // the other polarity the sender sends the abort ALIGN word and resends from the frame
   // after the NACK's number. A rewind, as at a mask change, resends from the oldest frame
