@@ -86,14 +86,14 @@ module sdl_fv_retry
   logic                           unused_outputs;
   sdl_vc_words_t                  refund;
   sdl_vc_words_t                  frame_done;
-  logic            [ LEN_W+4:0]   retry_free_words;
-  logic            [  VC_W-1:0]   txb_vc;
-  logic            [       1:0]   txb_take;
+  logic            [   LEN_W+4:0] retry_free_words;
+  logic            [    VC_W-1:0] txb_vc;
+  logic            [         1:0] txb_take;
   sdl_vc_words_t                  txb_commit;
   logic                           txb_rollback_valid;
-  logic            [  VC_W-1:0]   txb_rollback_vc;
+  logic            [    VC_W-1:0] txb_rollback_vc;
   logic                           fct_take;
-  logic            [       0:0]   main_resend_end;
+  logic            [         0:0] main_resend_end;
   logic                           align_pending;
   logic                           full_cond;
   logic                           bcast_nest_ok;
@@ -118,8 +118,11 @@ module sdl_fv_retry
   end
 
   assign mask_change = mask_change_request && !dll_reset;
-  assign grant = '{valid: grant_request && !grant_taken_q, vc: VC_W'(grant_vc),
-      len: grant_long ? LEN_W'(2) : LEN_W'(1)};
+  assign grant = '{
+          valid: grant_request && !grant_taken_q,
+          vc: VC_W'(grant_vc),
+          len: grant_long ? LEN_W'(2) : LEN_W'(1)
+      };
   assign fct_req = '{valid: fct_request, vc: VC_W'(fct_vc), mult: MULT_W'(fct_mult)};
   assign txb_avail = word_avail;
   assign txb_words[0] = '{k: '0, data: 32'(word_data)};
@@ -234,26 +237,26 @@ module sdl_fv_retry
   localparam int unsigned TABLE = CFG.desc_entries;
   localparam int unsigned TABLE_W = $clog2(TABLE);
 
-  logic                       m_pol_q;
-  seq_t                       m_next_q;
-  seq_t                       m_acked_q;
-  seq_t                       m_expected_q;  // next number the resend must show
-  logic                       m_align_due_q;
-  open_e                      m_open_q;
-  seq_t                       m_open_seq_q;
-  logic  [               1:0] m_position_q;
-  logic  [              15:0] m_crc_q;
-  record_t [TABLE-1:0]        m_table_q;
+  logic                m_pol_q;
+  seq_t                m_next_q;
+  seq_t                m_acked_q;
+  seq_t                m_expected_q;  // next number the resend must show
+  logic                m_align_due_q;
+  open_e               m_open_q;
+  seq_t                m_open_seq_q;
+  logic    [      1:0] m_position_q;
+  logic    [     15:0] m_crc_q;
+  record_t [TABLE-1:0] m_table_q;
 
   // window arithmetic relative to the acknowledged number
   function automatic seq_t ahead(input seq_t number, input seq_t base);
     return number - base - seq_t'(1);
   endfunction
 
-  seq_t  outstanding;
-  seq_t  ended_limit;
-  logic  expected_passed;  // an ACK has overtaken the resend
-  logic  resend_due;
+  seq_t outstanding;
+  seq_t ended_limit;
+  logic expected_passed;  // an ACK has overtaken the resend
+  logic resend_due;
 
   assign outstanding = ahead(m_next_q, m_acked_q);
   assign expected_passed = ahead(m_expected_q, m_acked_q) > outstanding;
@@ -264,8 +267,7 @@ module sdl_fv_retry
   always_comb begin
     ended_limit = m_next_q;
     for (int i = CFG.d_window; i >= 1; i--) begin
-      if (seq_t'(i) <= outstanding
-          && !m_table_q[TABLE_W'(m_acked_q + seq_t'(i))].ended) begin
+      if (seq_t'(i) <= outstanding && !m_table_q[TABLE_W'(m_acked_q+seq_t'(i))].ended) begin
         ended_limit = m_acked_q + seq_t'(i);
       end
     end
@@ -280,10 +282,20 @@ module sdl_fv_retry
 
   assign ack_number = m_acked_q + ack_offset;
   assign nack_last_d = m_acked_q + nack_offset;
-  assign ack_early = ahead(ack_number, m_acked_q) < outstanding
-      && ahead(ack_number, m_acked_q) >= ahead(ended_limit, m_acked_q);
-  assign nack_early = ahead(nack_last_d, m_acked_q) < outstanding
-      && ahead(nack_last_d, m_acked_q) >= ahead(ended_limit, m_acked_q);
+  assign ack_early = ahead(
+      ack_number, m_acked_q
+  ) < outstanding && ahead(
+      ack_number, m_acked_q
+  ) >= ahead(
+      ended_limit, m_acked_q
+  );
+  assign nack_early = ahead(
+      nack_last_d, m_acked_q
+  ) < outstanding && ahead(
+      nack_last_d, m_acked_q
+  ) >= ahead(
+      ended_limit, m_acked_q
+  );
   assign ack_rx = '{
           valid: ack_request && !(ack_early && !ack_space),
           space: ack_space,
@@ -300,18 +312,23 @@ module sdl_fv_retry
 
   assign m_nack_act = nack_valid && nack_pol != m_pol_q && !dll_reset;
   assign m_abort = m_nack_act || mask_change;
-  assign ack_in_window = ack_rx.valid && !ack_space && ack_number != m_acked_q
-      && ahead(ack_number, m_acked_q) < outstanding;
-  assign nack_in_window = m_nack_act && nack_last_d != m_acked_q
-      && ahead(nack_last_d, m_acked_q) < outstanding;
+  assign ack_in_window = ack_rx.valid && !ack_space && ack_number != m_acked_q && ahead(
+      ack_number, m_acked_q
+  ) < outstanding;
+  assign nack_in_window = m_nack_act && nack_last_d != m_acked_q && ahead(
+      nack_last_d, m_acked_q
+  ) < outstanding;
 
   always_comb begin
     m_acked_next = m_acked_q;
     if (ack_in_window) begin
       m_acked_next = ack_number;
     end
-    if (nack_in_window && (!ack_in_window
-        || ahead(nack_last_d, m_acked_q) > ahead(ack_number, m_acked_q))) begin
+    if (nack_in_window && (!ack_in_window || ahead(
+            nack_last_d, m_acked_q
+        ) > ahead(
+            ack_number, m_acked_q
+        ))) begin
       m_acked_next = nack_last_d;
     end
   end
@@ -376,7 +393,7 @@ module sdl_fv_retry
       unique case (m_open_q)
         OPEN_NONE: begin
           check_framing = is_start;
-          check_align = (word_cw && word_type == CW_ALIGN) == m_align_due_q;
+          check_align   = (word_cw && word_type == CW_ALIGN) == m_align_due_q;
           if (is_numbered) begin
             check_number = word_sdf.pol == m_pol_q && (first_ok || resend_ok)
                 && word_sdf.seq[SEQ_W-1:SEQ_BITS] == '0;
@@ -540,7 +557,7 @@ module sdl_fv_retry
   logic resent_payload;
   logic nack_in_resend;  // a NACK of the other polarity while frames are left to resend
   assign nack_in_resend = m_nack_act && resending_q && resend_due && wrapped_q;
-  assign resent_start = word_loaded && is_numbered && !first_ok && checks_ok;
+  assign resent_start   = word_loaded && is_numbered && !first_ok && checks_ok;
   assign resent_payload = word_loaded && m_open_q == OPEN_RESEND && !word_cw;
 
 `ifdef FORMAL

@@ -23,11 +23,11 @@ module sdl_fv_rrx
     input logic send_request,
     input logic new_frame_request,
     input logic idle_frame_request,
-    input logic corrupt,            // the word arrives as an error word
-    input logic lose,               // the word never arrives
-    input logic bad_crc,            // an END arrives with a wrong CRC
+    input logic corrupt,             // the word arrives as an error word
+    input logic lose,                // the word never arrives
+    input logic bad_crc,             // an END arrives with a wrong CRC
     input logic link_restart,
-    input logic rewind_request,     // resend from the oldest frame held, as at a mask change
+    input logic rewind_request,      // resend from the oldest frame held, as at a mask change
     input logic ack_send_request,
     input logic nack_send_request,
     input logic ack_deliver,
@@ -70,19 +70,23 @@ module sdl_fv_rrx
     SEND_IDLE
   } send_e;
 
-  logic           nack_flips;
-  send_e          send_kind;
-  logic           send_new;
-  sdl_word_t      word;
-  logic    [15:0] start_param;
-  logic           sent;
+  logic             nack_flips;
+  send_e            send_kind;
+  logic             send_new;
+  sdl_word_t        word;
+  logic      [15:0] start_param;
+  logic             sent;
 
   always_comb begin
     sdl_sdf_param_t sdf;
     sdl_sif_param_t sif;
     sdf = '{zero: '0, vc: '0, pol: s_pol_q, seq: SEQ_W'(number_of(s_cursor_q))};
-    sif = '{zero: 1'b0, last_b: SEQ_W'(seq_t'('1)), pol: s_pol_q,
-        last_d: SEQ_W'(number_of(s_next_q - index_t'(1)))};
+    sif = '{
+        zero: 1'b0,
+        last_b: SEQ_W'(seq_t'('1)),
+        pol: s_pol_q,
+        last_d: SEQ_W'(number_of(s_next_q - index_t'(1)))
+    };
     send_kind = SEND_NONE;
     send_new = 1'b0;
     word = '0;
@@ -119,7 +123,7 @@ module sdl_fv_rrx
 
   assign rx_words[0] = word;
   assign rx_valid[0] = sent && !lose;
-  assign rx_err[0] = corrupt;
+  assign rx_err[0]   = corrupt;
 
   // UNIT UNDER TEST
   logic                     frame_accepted;
@@ -128,14 +132,14 @@ module sdl_fv_rrx
   logic                     full_rx;
   sdl_ack_req_t             ack_req;
   sdl_ack_sent_t            ack_sent;
-  sdl_word_t    [      0:0] rxd_words;
-  logic         [      0:0] rxd_valid;
-  logic         [ VC_W-1:0] rxd_vc;
+  sdl_word_t     [     0:0] rxd_words;
+  logic          [     0:0] rxd_valid;
+  logic          [VC_W-1:0] rxd_vc;
   sdl_bc_req_t              bc_rx;
   sdl_fct_t                 fct_rx;
   sdl_rrx_ev_t              ev;
 
-  logic unused_outputs;
+  logic                     unused_outputs;
   assign unused_outputs = ^{frame_accepted, ack_rx, nack_rx, full_rx, bc_rx, fct_rx, ev};
 
   assign ack_sent = '{
@@ -181,7 +185,7 @@ module sdl_fv_rrx
   logic ack_arrives;
   logic nack_arrives;
 
-  assign ack_arrives = ack_flight_q && ack_deliver;
+  assign ack_arrives  = ack_flight_q && ack_deliver;
   assign nack_arrives = nack_flight_q && nack_deliver;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -281,7 +285,7 @@ module sdl_fv_rrx
             s_idle_open_q <= 1'b0;
             if (s_in_frame_q) begin
               s_in_frame_q <= 1'b0;
-              s_cursor_q <= s_cursor_q + index_t'(1);
+              s_cursor_q   <= s_cursor_q + index_t'(1);
             end
           end
           SEND_IDLE: begin
