@@ -1558,7 +1558,8 @@ The ``retry`` harness with a model of the frame builder was replaced by the one 
 Two of its faults (the rewind and the word fetch) were run again on the new harness, with
 a third in the frame builder. The word fetch fault shows only in the second payload word
 of a resent frame, which the bounded check does not reach in 13 cycles (757 s on the
-loaded machine). It is a survivor of the ``retry`` proof. TWIN_RESULT SBY reports an ``rrx``
+loaded machine). It is a survivor of the ``retry`` proof. The simulation twin built on the same copy stops
+on ``a_resent_word`` with seed 1, after about 158,000 cycles. SBY reports an ``rrx``
 counterexample as ERROR, because converting its trace fails (an assertion in Yosys's
 witness tool), and ``make formal`` counts that as a failure as well. The failing
 assertion is the output number that ``abc bmc3`` names in the log. Each fault run took up
