@@ -51,7 +51,7 @@ The test command, which `.ci/run` calls with `N` set to the number of cores (`np
 | `make coverage` | `make test`, then a report of `rtl/` per unit and file that fails under 90 % of lines or branches, on a cover point of the test plan that was not hit, or on missing or unreadable data |
 | `make regress` | every seed of the random tests that `make test` runs with fewer seeds (`dv/tests/cases/regress_small.list` and `regress_large.list`, not part of CI) |
 | `make synth-ram-check` | the RAM wrappers as synthesis maps them, on models of the memory macros |
-| `make formal` | SymbiYosys proofs of the deskew FIFO, the elastic buffer (one clock and two free clocks) and the MAC credit rule, a bounded proof (16 cycles) of the data retry buffer, and their simulation twins in Verilator |
+| `make formal` | SymbiYosys proofs of the deskew FIFO, the elastic buffer (one clock and two free clocks) and the MAC credit rule, bounded proofs at 3-bit numbers of the resend stream of `sdl_rtx` (12 cycles) and of delivery and NACK time in `sdl_rrx` (15 cycles), and their simulation twins in Verilator |
 | `make mutants-ci` | the mutants of `sdl_lane`, `sdl_mlane`, `sdl_rtx`, `sdl_rrx`, `sdl_vcb` and `sdl_mac` from `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of `rtl/` against its test (`make mutants` runs every row, `sdl_mgmt` too) |
 | `make synth`, `make synth-units`, `make synth-sdc-check` | synthesis and timing for ASAP7, cells per unit, and the one SDC loaded on every unit (not part of CI) |
 | `make pnr` | one unit (`PNR_BLOCK`, `sdl_lane` by default) through the stock layout flow to routed nets, with setup and hold at both corners (not part of CI) |
