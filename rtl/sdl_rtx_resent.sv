@@ -4,7 +4,9 @@ module sdl_rtx_resent
 #(
     parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
     localparam int unsigned NL = CFG.num_lanes,
-    localparam int unsigned DP = CFG.dp_words
+    localparam int unsigned DP = CFG.dp_words,
+    localparam int unsigned SEQ_W = CFG.seq_w,
+    localparam int unsigned DUP_RANGE = 2 ** (CFG.seq_w - 1)
 ) (
     input  logic                  clk,
     input  logic                  rst_n,

@@ -12,3 +12,4 @@ lint_off -rule VARHIDDEN -file "*/sdl_rtx*.sv" -match "*'SEQ_W'*"
 lint_off -rule VARHIDDEN -file "*/sdl_rrx*.sv" -match "*'SEQ_W'*"
 lint_off -rule VARHIDDEN -file "*/sdl_rtx_bcast.sv" -match "*'B_WINDOW'*"
 lint_off -rule VARHIDDEN -file "*/sdl_rrx_seq.sv" -match "*'DUP_RANGE'*"
+lint_off -rule VARHIDDEN -file "*/sdl_rtx_resent.sv" -match "*'DUP_RANGE'*"
