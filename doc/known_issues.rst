@@ -85,6 +85,9 @@ Not yet tested
   simulation twins only. Each further cycle doubles the run time, ``abc
   pdr`` gave no result in 25 minutes on ``retry``, and the invariants that k-induction
   would need (retry RAM and descriptors against the model) are not written.
+- ``make formal`` took 20 minutes 39 seconds on the loaded machine with 189 seconds of
+  CPU time. It has not been timed on an idle machine with two cores, so the aim of 8
+  minutes for it is not yet shown.
 - ``rrx`` drives data frames only (no broadcasts, FCT frames or ``dll_reset``), and proves
   the NACK request two cycles after an error word. The third cycle, the NACK word loaded
   by ``sdl_rtx``, is checked by ``retry_timing`` of ``make test-dll``, not proved.

@@ -1402,10 +1402,13 @@ about 24 cycles), and it grows as ``retry`` does (14 cycles in 26 s, 15 in 57 s,
 155 s on the loaded machine).
 
 In one run of ``make formal`` from an empty build folder, on a machine whose 8 cores
-were loaded about four times over by other work, the proofs took 12, 2, 5, 9 and 30
-seconds in the order of the table, the cover checks 12 seconds together, and the whole
-target with the simulation twins 90 seconds. ``retry`` grows fast with depth. It has taken
-up to 80 seconds for 16 cycles, and each further cycle more than a minute.
+were loaded about four times over by other work (load average about 30), the proofs took
+106, 19, 56, 78, 311 and 128 seconds in the order of the table, the cover checks 7, 9,
+29, 12, 175 and 55 seconds, and the whole target with the simulation twins 20 minutes 39
+seconds. Its processes used 189 seconds of CPU time in all (``/usr/bin/time``, children
+included), most of it in one process at a time, so on an idle machine we expect about
+four minutes. We have not timed the target on an idle machine with two cores, against
+the aim of 8 minutes. ``retry`` and ``retry_cover`` take most of it.
 
 Harness rules
 ~~~~~~~~~~~~~
