@@ -89,6 +89,7 @@ module sdl_rtx_resent
   end
 
 `ifndef SYNTHESIS
+`ifndef SDL_FORMAL
   // ASSERTIONS
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !push || 32'(count) < DEPTH)
@@ -105,6 +106,7 @@ module sdl_rtx_resent
   a_nothing_sent_at_drop :
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> end_sent == '0)
   else $error("sdl_rtx_resent: END placed on the lanes in the cycle that drops the rest");
+`endif
 `endif
 
 endmodule
