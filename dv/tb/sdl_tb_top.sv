@@ -79,6 +79,8 @@ module sdl_tb_top #(
   end
 
   // CODEC PORTS
+  // A gate-level run defines SDL_GLS_TOP as the build top of the netlist, whose ports are
+  // the flattened vectors of the same names.
   logic [NL-1:0][19:0] tx_data_a, tx_data_b, rx_data_a, rx_data_b;
   logic [NL-1:0] tx_en_a, tx_en_b, rx_en_a, rx_en_b, rx_los_a, rx_los_b, rx_clk_a, rx_clk_b;
   axis_req_t [NV-1:0] s_axis_req_a, s_axis_req_b, m_axis_req_a, m_axis_req_b;
@@ -91,6 +93,9 @@ module sdl_tb_top #(
   logic slot_tick_b = 1'b0;
   logic irq_a, irq_b;
 
+`ifdef SDL_GLS_TOP
+  `SDL_GLS_TOP u_codec_a (
+`else
   sdl_codec #(
       .CFG(CFG),
       .axis_req_t(axis_req_t),
@@ -100,6 +105,7 @@ module sdl_tb_top #(
       .bc_req_t(bc_req_t),
       .bc_rsp_t(bc_rsp_t)
   ) u_codec_a (
+`endif
       .clk(clk_a),
       .rst_n(rst_n_a),
       .tx_data(tx_data_a),
@@ -123,6 +129,9 @@ module sdl_tb_top #(
       .irq(irq_a)
   );
 
+`ifdef SDL_GLS_TOP
+  `SDL_GLS_TOP u_codec_b (
+`else
   sdl_codec #(
       .CFG(CFG),
       .axis_req_t(axis_req_t),
@@ -132,6 +141,7 @@ module sdl_tb_top #(
       .bc_req_t(bc_req_t),
       .bc_rsp_t(bc_rsp_t)
   ) u_codec_b (
+`endif
       .clk(clk_b),
       .rst_n(rst_n_b),
       .tx_data(tx_data_b),
@@ -683,29 +693,38 @@ module sdl_tb_top #(
   end
 
   // LINK ONE-WAY PROBES
+  // A netlist keeps no internal names, so in a gate-level run the probes see an idle link.
+`ifdef SDL_GLS_TOP
+  `define SDL_TB_INSIDE(path) '0
+`else
+  `define SDL_TB_INSIDE(path) path
+`endif
+
   sdl_tb_link_probe #(
       .DP(DP)
   ) u_link_probe_ab (
       .tx_clk  (clk_a),
-      .tx_words(u_codec_a.link_tx_words),
-      .tx_valid(u_codec_a.link_tx_valid),
-      .tx_ready(u_codec_a.link_tx_ready),
+      .tx_words(`SDL_TB_INSIDE(u_codec_a.link_tx_words)),
+      .tx_valid(`SDL_TB_INSIDE(u_codec_a.link_tx_valid)),
+      .tx_ready(`SDL_TB_INSIDE(u_codec_a.link_tx_ready)),
       .rx_clk  (clk_b),
-      .rx_words(u_codec_b.link_rx_words),
-      .rx_valid(u_codec_b.link_rx_valid)
+      .rx_words(`SDL_TB_INSIDE(u_codec_b.link_rx_words)),
+      .rx_valid(`SDL_TB_INSIDE(u_codec_b.link_rx_valid))
   );
 
   sdl_tb_link_probe #(
       .DP(DP)
   ) u_link_probe_ba (
       .tx_clk  (clk_b),
-      .tx_words(u_codec_b.link_tx_words),
-      .tx_valid(u_codec_b.link_tx_valid),
-      .tx_ready(u_codec_b.link_tx_ready),
+      .tx_words(`SDL_TB_INSIDE(u_codec_b.link_tx_words)),
+      .tx_valid(`SDL_TB_INSIDE(u_codec_b.link_tx_valid)),
+      .tx_ready(`SDL_TB_INSIDE(u_codec_b.link_tx_ready)),
       .rx_clk  (clk_a),
-      .rx_words(u_codec_a.link_rx_words),
-      .rx_valid(u_codec_a.link_rx_valid)
+      .rx_words(`SDL_TB_INSIDE(u_codec_a.link_rx_words)),
+      .rx_valid(`SDL_TB_INSIDE(u_codec_a.link_rx_valid))
   );
+
+`undef SDL_TB_INSIDE
 
   // CREDIT INVARIANT
   // First transmissions of a VC, in payload words, never exceed the credit granted by the
@@ -892,6 +911,7 @@ module sdl_tb_top #(
     if (seen != "") tb_error($sformatf("%s: multi-lane layer in reset:%s", end_name, seen));
   endfunction
 
+`ifndef SDL_GLS_TOP
   always @(posedge clk_a) begin
     if (mlane_reset_check && edges_a >= 2 && rst_n_a === 1'b0) begin
       check_mlane_reset("end a", u_codec_a.u_mlane.tx_ready, u_codec_a.u_mlane.rx_valid,
@@ -911,6 +931,7 @@ module sdl_tb_top #(
       mlane_reset_checks++;
     end
   end
+`endif
 
   final if (mlane_reset_check) $display("multi-lane reset checks %0d", mlane_reset_checks);
 

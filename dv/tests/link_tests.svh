@@ -46,6 +46,37 @@ task automatic test_autostart();
   drain(100_000);
 endtask
 
+// Short enough for a gate-level netlist: link-up read back from the registers, packets on
+// every VC and broadcasts in both directions, each counted at the far end.
+task automatic test_traffic_short();
+  wait_link_up(50_000, "reset");
+  for (int e = 0; e < ENDS; e++) begin
+    check_link_up(e);
+    for (int l = 0; l < NL; l++) check_lane_state(e, l, LS_ACTIVE, 0);
+  end
+  set_traffic(1, 64, 30, 80);
+  bc_enable[0] = 1;
+  bc_enable[1] = 1;
+  bc_gap[0] = 90;
+  bc_gap[1] = 90;
+  cycles(3_000);
+  drain(50_000);
+
+  for (int v = 0; v < NV; v++) begin
+    if (u_score_ab.streams[v].delivered_count == 0 || u_score_ba.streams[v].delivered_count == 0) begin
+      tb_error($sformatf(
+               "vc%0d delivered %0d packets a to b and %0d b to a",
+               v,
+               u_score_ab.streams[v].delivered_count,
+               u_score_ba.streams[v].delivered_count
+               ));
+    end
+  end
+  if (u_score_ab.bc_stream.delivered_count == 0 || u_score_ba.bc_stream.delivered_count == 0) begin
+    tb_error("no broadcast delivered in a direction");
+  end
+endtask
+
 task automatic test_traffic(input int unsigned run_cycles, input int unsigned max_bytes);
   wait_link_up(50_000, "reset");
   set_traffic(1, max_bytes, 20, 60);
@@ -361,6 +392,10 @@ task automatic run_link_test(output bit found);
     "traffic": begin
       power_up(20);
       test_traffic(40_000, 300);
+    end
+    "traffic_short": begin
+      power_up(20);
+      test_traffic_short();
     end
     "traffic_100m": begin
       set_cables(CABLE_100M_CYCLES);
