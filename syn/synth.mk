@@ -149,3 +149,4 @@ synth-ram-check:
 	  || (echo "syn/sim/macro_models.sv does not match its generator"; exit 1)
 	$(RAM_CHECK_DIR)/Vtb_ram_wrappers +verilator+rand+reset+2 | tee $(RAM_CHECK_DIR)/run.log
 	@grep -q "^PASS ram_wrappers" $(RAM_CHECK_DIR)/run.log
+include syn/gls.mk
