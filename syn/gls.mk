@@ -1,7 +1,8 @@
 # GATE-LEVEL SIMULATION
-# The netlist of make synth-<build> on the platform's standard-cell models (RVT, the only
-# flavour the flow maps to) and on our own macro models. gls-<build> runs one top-level test
-# on two netlists back to back in Verilator, then the reset check from X in Icarus.
+# The netlist of make synth-<build> with the platform's RVT cells (the only flavour the flow
+# maps to) and our own macro models. gls-<build> runs one top-level test on two netlists
+# back to back in Verilator, then the reset check from X in Icarus on the cells' Verilog
+# models.
 GLS_DIR = $(abspath $(BUILD))/gls
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
@@ -18,7 +19,7 @@ GLS_SHAPE_small = -Ptb_reset_x.NL=1 -Ptb_reset_x.NV=2 -Ptb_reset_x.DP=1
 GLS_SHAPE_large = -Ptb_reset_x.NL=4 -Ptb_reset_x.NV=8 -Ptb_reset_x.DP=2
 
 # Gate evaluation stays on (no -fno-gate), because a netlist is nothing but gates.
-GLS_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+GLS_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --timescale 1ps/1fs --no-sched-zero-delay --x-initial unique --x-assign unique \
               -O2 -CFLAGS -O1 -CFLAGS -fno-var-tracking-assignments
 
@@ -32,7 +33,8 @@ $(addprefix gls-,$(SYN_BUILDS)): gls-%: gls-test-% gls-x-%
 # A netlist older than any RTL file would test other logic than the sources.
 $(addprefix gls-netlist-,$(SYN_BUILDS)): gls-netlist-%:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
-	@test -f $(GLS_NETLIST) || (echo "gls-$*: no netlist, run make synth-$* first"; exit 1)
+	@test -f $(GLS_NETLIST) -a -s $(SYN_DIR)/$*/wc_libs.txt \
+	  || (echo "gls-$*: no netlist, run make synth-$* first"; exit 1)
 	@test -z "$$(find rtl -newer $(GLS_NETLIST) -type f)" \
 	  || (echo "gls-$*: rtl/ is newer than the netlist, run make synth-$* again"; exit 1)
 	@python3 syn/sim/macro_models_gen.py | diff -q - syn/sim/macro_models.sv \
@@ -43,11 +45,20 @@ $(addprefix gls-netlist-,$(SYN_BUILDS)): gls-netlist-%:
 	  || (echo "gls-$*: the netlist uses cells other than RVT"; exit 1)
 
 # TOP-LEVEL TEST
+# Verilator ran out of memory on the cells' Verilog models of the small build, so Yosys
+# first replaces every standard cell by the function of its Liberty view and flattens the
+# netlist. The macros stay black boxes and take our models.
 $(addprefix gls-test-,$(SYN_BUILDS)): gls-test-%: gls-netlist-%
 	@mkdir -p $(GLS_DIR)/$*-test
+	$(YOSYS) -q -l $(GLS_DIR)/$*-test/cells.log -p " \
+	  $(foreach lib,$(shell cat $(SYN_DIR)/$*/wc_libs.txt),read_liberty \
+	    $(if $(findstring /fake,$(lib)),-lib,-ignore_miss_func) $(lib);) \
+	  read_verilog $(GLS_NETLIST); hierarchy -check -top sdl_codec_$*; flatten; \
+	  select -assert-none t:*_ASAP7_75t_*; opt_clean; write_verilog -noattr $(GLS_DIR)/$*-test/netlist.v" \
+	  || (tail -20 $(GLS_DIR)/$*-test/cells.log; exit 1)
 	$(VERILATOR) $(GLS_VFLAGS) -j $(JOBS) -Mdir $(GLS_DIR)/$*-test +incdir+rtl \
 	  +define+SDL_GLS_TOP=sdl_codec_$* -GBUILD_SMALL=$(GLS_BUILD_SMALL_$*) \
-	  $(GLS_PACKAGES) $(GLS_CELLS) syn/sim/macro_models.sv $(GLS_NETLIST) -F $(TB_F) \
+	  $(GLS_PACKAGES) syn/sim/macro_models.sv $(GLS_DIR)/$*-test/netlist.v -F $(TB_F) \
 	  --top-module sdl_tb_top -o Vsdl_tb_top > $(GLS_DIR)/$*-test/build.log 2>&1 \
 	  || (tail -40 $(GLS_DIR)/$*-test/build.log; exit 1)
 	$(GLS_DIR)/$*-test/Vsdl_tb_top +TEST=$(GLS_TEST) +SEED=$(GLS_SEED) \
