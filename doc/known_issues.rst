@@ -23,7 +23,12 @@ are in the README and in :doc:`verification`.
 - ``make pnr`` has been run on ``sdl_lane`` alone (every net routed, no router violation,
   no negative setup or hold slack at either corner). The other blocks of the layout plan
   are not run, and the reduced one-VC ``sdl_vcb`` needs a configuration override that
-  ``syn/config.mk`` does not pass yet. The gate-level check from X in Icarus is not set up.
+  ``syn/config.mk`` does not pass yet.
+- ``make gls`` has been run on the small build only, on the netlist of the RTL of
+  ``bd72daa``. The large build's netlist was not checked, and neither were its units:
+  ``make synth-large`` could not finish beside the other jobs of a shared machine with
+  23 GB in the time available, and the first try of the top-level test on the small
+  build's Verilog cell models was stopped by the kernel for lack of memory.
 - ``make pnr PNR_BLOCK=sdl_rtx`` (RTL of ``ca18a44``) routed every net with no router
   violation after four iterations, but the flow's final report stopped on the power grid
   check, because the VDD pins of a data retry buffer macro are not connected to the grid.
@@ -85,6 +90,12 @@ Not yet tested
 - The proofs read a copy of ``rtl/`` in which every ```ifndef SYNTHESIS`` block is switched
   off, because Yosys does not take the implication assertions. Logic placed in such a
   block would drop out of the proofs unnoticed.
+- The gate-level checks of ``make gls`` run every cell with zero delay, so they check
+  function and reset, not timing. The top-level test on the netlist runs the cells as the
+  functions of their Liberty views, written out by Yosys, because Verilator did not fit
+  in memory with the platform's Verilog models. Only the check from X in Icarus uses those
+  models. On a netlist the RTL assertions, the link one-way probes and the multi-lane
+  reset check are off, so the retry target tests and ``clean_counters`` cannot run there.
 - ``make test`` simulates the behavioural RAM models only. The RAM wrappers as synthesis
   maps them are checked by ``make synth-ram-check``, which is not part of CI.
 - The mutant rows of ``sdl_mgmt`` are not part of CI. m27 is killed by

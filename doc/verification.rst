@@ -204,6 +204,13 @@ test name and seed. A watchdog fails a test that runs past its cycle limit
      - frequent broadcasts both ways into sinks that are ready 3 % of the time, with
        traffic, then fast sinks
      - every broadcast delivered in order, none lost, at least 20 each way
+   * - ``traffic_short``
+     - from random register values (``+verilator+rand+reset+2``), 3,000 cycles of packets
+       up to 64 bytes on every VC in both directions with broadcasts, short enough for
+       the gate-level run (`Gate-level simulation`_)
+     - LINK_STATUS and LANE_STATUS show the link up, every packet and broadcast delivered
+       once, in order, intact, and at least one packet on each VC and one broadcast in each
+       direction
    * - ``ppm_plus``, ``ppm_minus``, ``ppm_wide``
      - traffic with end B's clock at +100 ppm, at -100 ppm, and end A at -100 ppm with
        end B at +100 ppm
@@ -1950,3 +1957,92 @@ row now names ``core_reset_a``, where end B's peer reset cuts packets in progres
 reference model finds them joined to later words. ``bash dv/mutants/run.sh m06 m08 m33``
 with the new test names passed both tests on the unmodified ``rtl/`` and killed all three
 rows, so every row of ``sdl_mlane`` and ``sdl_vcb`` is now killed or shown equivalent.
+
+Gate-level simulation
+---------------------
+
+``make gls`` takes the synthesized netlist of each build through two checks. How the
+netlists and cell models are set up is in :doc:`implementation`.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``SDL_GLS_TOP`` defined, ``sdl_tb_top`` instantiates the build top by that name for
+both ends, so both codecs are netlists, and the rest of the testbench is unchanged. The
+test is ``traffic_short`` (seed 19, registers without reset started from random values),
+which also runs on the RTL from both test lists. It needs a link-up read back from the
+registers, packets on every VC in both directions and broadcasts each way, all checked
+by the same reference model and wire monitors as on the RTL.
+
+A netlist keeps no internal names, so these checks are off in the gate-level build:
+
+- the concurrent assertions at the end of every RTL module, ``a_no_read_during_write`` of
+  the RAM wrappers among them;
+- the link one-way probes, which read ``link_tx_words`` and ``link_rx_words`` inside each
+  codec and are tied idle, so the retry target tests that use them cannot run on a
+  netlist;
+- the check of the ``u_mlane`` outputs in reset (``mlane_reset_check``), so
+  ``clean_counters`` cannot run on a netlist.
+
+The scoreboards, the wire monitors with the credit invariant, the port checks in reset,
+the sink checks, the register reads and the cover points only watch ports and stay on.
+
+Reset from X
+~~~~~~~~~~~~
+
+``syn/sim/tb_reset_x.sv`` runs one netlist in Icarus, in which every net and state
+element starts at X and nothing is preset. Every input is known from time zero. Each lane's
+``tx_data`` is looped back to its ``rx_data`` on a receive clock a fixed phase after
+``clk``, so the receive side and the initialization state machine run as well. ``rst_n``
+and every ``rx_rst_n`` fall together, are held for 16 clock edges and rise together. From
+the first falling edge after that, for 2,000 cycles, these outputs are sampled on every
+falling edge, and any X or Z fails the check:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - instances
+   * - ``tready`` of ``s_axis_rsp``
+     - each VC
+   * - ``tvalid`` of ``m_axis_req``
+     - each VC
+   * - ``ready`` of ``s_bc_rsp`` and ``valid`` of ``m_bc_req``
+     - one each
+   * - ``pready`` and ``pslverr`` of ``apb_rsp``
+     - one each
+   * - ``irq``
+     - one
+   * - ``tx_en`` and ``rx_en``
+     - each lane
+   * - ``tx_data``, while ``tx_en`` is high
+     - each lane
+
+The data fields of the AXI4-Stream, broadcast and APB ports are not checked, because they
+have a meaning only with their valid or ready. After 200 cycles an APB read of CONFIG
+must complete with the build's value and no ``pslverr``. The same build is then run with
+``+NO_RESET``, where reset never falls, and the target fails unless that run reports
+unknown outputs, which shows that the check can fail.
+
+Results
+~~~~~~~
+
+We ran ``make gls-x-small`` and ``make gls-test-small`` on the netlist that ``make
+synth-small`` wrote from the RTL of ``bd72daa`` (52,169 cells and 23 macros, the figures of
+:doc:`implementation`). The large build was not run (see :doc:`known_issues`).
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - build
+     - result
+   * - reset from X (``gls-x-small``)
+     - small
+     - 2,002 falling edges checked, no X or Z on any listed output, CONFIG read as
+       ``0x211``
+   * - reset from X without reset (``+NO_RESET``)
+     - small
+     - fails as it must: ``tready``, ``tvalid``, broadcast ``ready`` and ``valid``,
+       ``irq``, ``tx_en`` and ``rx_en`` are X from the first checked edge, and the run
+       stops at the twentieth report
