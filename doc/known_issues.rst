@@ -24,11 +24,13 @@ are in the README and in :doc:`verification`.
   no negative setup or hold slack at either corner). The other blocks of the layout plan
   are not run, and the reduced one-VC ``sdl_vcb`` needs a configuration override that
   ``syn/config.mk`` does not pass yet.
-- ``make gls`` has been run on the small build only, on the netlist of the RTL of
-  ``bd72daa``. The large build's netlist was not checked, and neither were its units:
-  ``make synth-large`` could not finish beside the other jobs of a shared machine with
-  23 GB in the time available, and the first try of the top-level test on the small
-  build's Verilog cell models was stopped by the kernel for lack of memory.
+- ``make gls`` has been run in part, on the small build only, on the netlist of the RTL
+  of ``bd72daa``. The reset check from X passed. The top-level test on the netlist has
+  not run: its Verilator build had not finished after 40 minutes beside the other jobs of
+  a shared machine, and a first try on the platform's Verilog cell models was stopped by
+  the kernel for lack of memory. The large build's netlist was not checked, and neither
+  were its units, because ``make synth-large`` could not finish on that machine in the
+  time available.
 - ``make pnr PNR_BLOCK=sdl_rtx`` (RTL of ``ca18a44``) routed every net with no router
   violation after four iterations, but the flow's final report stopped on the power grid
   check, because the VDD pins of a data retry buffer macro are not connected to the grid.

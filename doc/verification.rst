@@ -2027,9 +2027,12 @@ unknown outputs, which shows that the check can fail.
 Results
 ~~~~~~~
 
-We ran ``make gls-x-small`` and ``make gls-test-small`` on the netlist that ``make
-synth-small`` wrote from the RTL of ``bd72daa`` (52,169 cells and 23 macros, the figures of
-:doc:`implementation`). The large build was not run (see :doc:`known_issues`).
+We ran ``make gls-x-small`` on the netlist that ``make synth-small`` wrote from the RTL
+of ``bd72daa`` (52,169 cells and 23 macros, the figures of :doc:`implementation`).
+``make gls-test-small`` was started on the same netlist, but its Verilator build had not
+finished after 40 minutes on the shared machine, so the top-level test has not yet run on
+a netlist. ``traffic_short`` seed 19 passes on the RTL of the small build. The large build
+was not run (see :doc:`known_issues`).
 
 .. list-table::
    :header-rows: 1
