@@ -26,9 +26,9 @@ are in the README and in :doc:`verification`.
   ``syn/config.mk`` does not pass yet.
 - ``make gls`` has been run in part, on the small build only, on the netlist of the RTL
   of ``bd72daa``. The reset check from X passed. The top-level test on the netlist has
-  not run: its Verilator build had not finished after 40 minutes beside the other jobs of
-  a shared machine, and a first try on the platform's Verilog cell models was stopped by
-  the kernel for lack of memory. The large build's netlist was not checked, and neither
+  not run: its Verilator build was stopped unfinished after 55 minutes beside the other
+  jobs of a shared machine, and a first try on the platform's Verilog cell models was
+  stopped by the kernel for lack of memory. The large build's netlist was not checked, and neither
   were its units, because ``make synth-large`` could not finish on that machine in the
   time available.
 - ``make pnr PNR_BLOCK=sdl_rtx`` (RTL of ``ca18a44``) routed every net with no router

@@ -2029,9 +2029,10 @@ Results
 
 We ran ``make gls-x-small`` on the netlist that ``make synth-small`` wrote from the RTL
 of ``bd72daa`` (52,169 cells and 23 macros, the figures of :doc:`implementation`).
-``make gls-test-small`` was started on the same netlist, but its Verilator build had not
-finished after 40 minutes on the shared machine, so the top-level test has not yet run on
-a netlist. ``traffic_short`` seed 19 passes on the RTL of the small build. The large build
+``make gls-test-small`` was started on the same netlist. Its Verilator front end took 43
+minutes on the shared machine, and the build was stopped 12 minutes into the C++ compile,
+so the top-level test has not yet run on a netlist. ``traffic_short`` seed 19 passes on
+the RTL of the small build (run by hand on the binary of ``make tbs``). The large build
 was not run (see :doc:`known_issues`).
 
 .. list-table::
