@@ -86,6 +86,9 @@ module sdl_codec
   sdl_mac_ctrl_t mac_ctrl;
   sdl_mac_stat_t mac_stat;
   sdl_slot_wr_t slot_wr;
+  logic slot_read;
+  logic [SLOT_W-1:0] slot_read_index;
+  logic [MAX_VCS-1:0] slot_read_mask;
   sdl_vcb_ev_t vcb_ev;
   logic [NV-1:0][CREDIT_W-1:0] credit;
 
@@ -286,6 +289,9 @@ module sdl_codec
       .slot_mask       (slot_mask),
       .ctrl            (mac_ctrl),
       .slot_wr         (slot_wr),
+      .slot_read       (slot_read),
+      .slot_read_index (slot_read_index),
+      .slot_read_mask  (slot_read_mask),
       .credit          (credit),
       .stat            (mac_stat)
   );
@@ -358,21 +364,24 @@ module sdl_codec
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_mgmt (
-      .clk      (clk),
-      .rst_n    (core_rst_n),
-      .apb_req  (apb_req),
-      .apb_rsp  (apb_rsp),
-      .lane_ctrl(lane_ctrl),
-      .mac_ctrl (mac_ctrl),
-      .slot_wr  (slot_wr),
-      .lane_stat(lane_stat),
-      .link_stat(link_stat),
-      .rtx_ev   (rtx_ev),
-      .rrx_ev   (rrx_ev),
-      .mac_stat (mac_stat),
-      .vcb_ev   (vcb_ev),
-      .credit   (credit),
-      .irq      (irq)
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .apb_req        (apb_req),
+      .apb_rsp        (apb_rsp),
+      .lane_ctrl      (lane_ctrl),
+      .mac_ctrl       (mac_ctrl),
+      .slot_wr        (slot_wr),
+      .slot_read      (slot_read),
+      .slot_read_index(slot_read_index),
+      .slot_read_mask (slot_read_mask),
+      .lane_stat      (lane_stat),
+      .link_stat      (link_stat),
+      .rtx_ev         (rtx_ev),
+      .rrx_ev         (rrx_ev),
+      .mac_stat       (mac_stat),
+      .vcb_ev         (vcb_ev),
+      .credit         (credit),
+      .irq            (irq)
   );
 
 `ifndef SYNTHESIS

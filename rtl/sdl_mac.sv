@@ -21,6 +21,9 @@ module sdl_mac
     output logic          [MAX_VCS-1:0]               slot_mask,
     input  sdl_mac_ctrl_t                             ctrl,
     input  sdl_slot_wr_t                              slot_wr,
+    input  logic                                      slot_read,
+    input  logic          [ SLOT_W-1:0]               slot_read_index,
+    output logic          [MAX_VCS-1:0]               slot_read_mask,
     output logic          [     NV-1:0][CREDIT_W-1:0] credit,
     output sdl_mac_stat_t                             stat
 );
@@ -46,23 +49,28 @@ module sdl_mac
   logic [SLOT_W-1:0] slot;
   logic [    NV-1:0] allowed;
   logic              cut;
+  logic [    NV-1:0] read_mask;
 
   sdl_mac_slot #(
       .CFG(CFG)
   ) u_slot (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .slot_tick(slot_tick),
-      .ctrl     (ctrl),
-      .slot_wr  (slot_wr),
-      .mask_load(mask_load),
-      .slot     (slot),
-      .mask     (allowed),
-      .cut      (cut)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot_tick (slot_tick),
+      .ctrl      (ctrl),
+      .slot_wr   (slot_wr),
+      .read      (slot_read),
+      .read_index(slot_read_index),
+      .read_mask (read_mask),
+      .mask_load (mask_load),
+      .slot      (slot),
+      .mask      (allowed),
+      .cut       (cut)
   );
 
-  assign slot_cut  = cut;
+  assign slot_cut = cut;
   assign slot_mask = MAX_VCS'(allowed);
+  assign slot_read_mask = MAX_VCS'(read_mask);
 
   // BANDWIDTH CREDIT
   logic [NV-1:0][BW_W-1:0] bandwidth;

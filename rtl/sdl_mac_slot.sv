@@ -9,13 +9,16 @@ module sdl_mac_slot
     input  logic                       rst_n,
     input  logic                       slot_tick,
     // verilator lint_off UNUSEDSIGNAL
-    input  sdl_mac_ctrl_t              ctrl,       // only the slot fields are used here
+    input  sdl_mac_ctrl_t              ctrl,        // only the slot fields are used here
     // verilator lint_on UNUSEDSIGNAL
     input  sdl_slot_wr_t               slot_wr,
-    output logic                       mask_load,  // mask changes at the end of this cycle
+    input  logic                       read,
+    input  logic          [SLOT_W-1:0] read_index,
+    output logic          [    NV-1:0] read_mask,   // entry of the read in the cycle before
+    output logic                       mask_load,   // mask changes at the end of this cycle
     output logic          [SLOT_W-1:0] slot,
     output logic          [    NV-1:0] mask,
-    output logic                       cut         // first cycle of a new slot
+    output logic                       cut          // first cycle of a new slot
 );
 
   localparam int unsigned PERIOD_W = $bits(ctrl.slot_period);
@@ -38,6 +41,26 @@ module sdl_mac_slot
       table_q[slot_wr.index] <= slot_wr.mask[NV-1:0];
     end
   end
+
+  // READ PORT
+  // A write in the cycle of the read is passed on, so that a read right behind a write to
+  // the same entry returns the new mask. The port shows zero in every cycle after a cycle
+  // without a read.
+  logic [NV-1:0] read_mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_mask_q <= '0;
+    end else if (!read) begin
+      read_mask_q <= '0;
+    end else if (slot_wr.valid && slot_wr.index == read_index) begin
+      read_mask_q <= slot_wr.mask[NV-1:0];
+    end else begin
+      read_mask_q <= table_q[read_index];
+    end
+  end
+
+  assign read_mask = read_mask_q;
 
   // TICK EDGE
   // The tick is registered once before the edge detector to keep the top-level input off
@@ -112,6 +135,16 @@ module sdl_mac_slot
   a_slot_moves_on_cut :
   assert property (@(posedge clk) disable iff (!rst_n) slot != $past(slot) |-> cut)
   else $error("sdl_mac_slot: slot changed without a cut");
+
+  a_read_current :
+  assert property (@(posedge clk) disable iff (!rst_n) read |=> read_mask == table_q[$past(
+      read_index
+  )])
+  else $error("sdl_mac_slot: read port behind the table");
+
+  a_read_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !read |=> read_mask == '0)
+  else $error("sdl_mac_slot: read port not zero after a cycle without a read");
 `endif
 
 endmodule

@@ -9,23 +9,28 @@ module sdl_mgmt
     localparam int unsigned NL = CFG.num_lanes,
     localparam int unsigned NV = CFG.num_vcs
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    input  apb_req_t                              apb_req,    // pprot is not checked
+    input  apb_req_t                                   apb_req,          // pprot is not checked
     // verilator lint_on UNUSEDSIGNAL
-    output apb_rsp_t                              apb_rsp,
-    output sdl_lane_ctrl_t [NL-1:0]               lane_ctrl,
-    output sdl_mac_ctrl_t                         mac_ctrl,
-    output sdl_slot_wr_t                          slot_wr,
-    input  sdl_lane_stat_t [NL-1:0]               lane_stat,
-    input  sdl_link_stat_t                        link_stat,
-    input  sdl_rtx_ev_t                           rtx_ev,
-    input  sdl_rrx_ev_t                           rrx_ev,
-    input  sdl_mac_stat_t                         mac_stat,
-    input  sdl_vcb_ev_t                           vcb_ev,
-    input  logic           [NV-1:0][CREDIT_W-1:0] credit,
-    output logic                                  irq
+    output apb_rsp_t                                   apb_rsp,
+    output sdl_lane_ctrl_t [     NL-1:0]               lane_ctrl,
+    output sdl_mac_ctrl_t                              mac_ctrl,
+    output sdl_slot_wr_t                               slot_wr,
+    output logic                                       slot_read,
+    output logic           [ SLOT_W-1:0]               slot_read_index,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic           [MAX_VCS-1:0]               slot_read_mask,   // VCs above NV read zero
+    // verilator lint_on UNUSEDSIGNAL
+    input  sdl_lane_stat_t [     NL-1:0]               lane_stat,
+    input  sdl_link_stat_t                             link_stat,
+    input  sdl_rtx_ev_t                                rtx_ev,
+    input  sdl_rrx_ev_t                                rrx_ev,
+    input  sdl_mac_stat_t                              mac_stat,
+    input  sdl_vcb_ev_t                                vcb_ev,
+    input  logic           [     NV-1:0][CREDIT_W-1:0] credit,
+    output logic                                       irq
 );
 
   localparam int unsigned DATA_W = MGMT_DATA_W;
@@ -255,32 +260,28 @@ module sdl_mgmt
   end
 
   // SLOT TABLE
-  // The table itself sits in sdl_mac. This shadow copy only serves reads.
-  logic         [NV-1:0] slot_shadow_q [SLOTS];
-  logic         [NV-1:0] slot_mask_new;
-  sdl_slot_wr_t          slot_wr_q;
-
-  assign slot_mask_new = write_mask_q[0] ? write_data_q[NV-1:0]
-                                         : slot_shadow_q[target_q.slot_index];
+  // The table sits in sdl_mac. The field of an entry lies in byte 0, so a write without
+  // that strobe leaves the entry alone and is not passed on.
+  sdl_slot_wr_t slot_wr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_shadow_q[s] <= '1;
-      end
       slot_wr_q <= '0;
     end else begin
       slot_wr_q.valid <= 1'b0;
-      if (write_slot) begin
-        slot_shadow_q[target_q.slot_index] <= slot_mask_new;
-        slot_wr_q.valid                    <= 1'b1;
-        slot_wr_q.index                    <= target_q.slot_index;
-        slot_wr_q.mask                     <= MAX_VCS'(slot_mask_new);
+      if (write_slot && write_mask_q[0]) begin
+        slot_wr_q.valid <= 1'b1;
+        slot_wr_q.index <= target_q.slot_index;
+        slot_wr_q.mask  <= MAX_VCS'(write_data_q[NV-1:0]);
       end
     end
   end
 
   assign slot_wr = slot_wr_q;
+
+  // Reads go to the registered read port of the table, which answers in the access phase.
+  assign slot_read = setup && !apb_req.pwrite && decode.hit_slot;
+  assign slot_read_index = decode.slot_index;
 
   // CONTROL OUTPUTS
   always_comb begin
@@ -440,7 +441,7 @@ module sdl_mgmt
         endcase
       end
       BLOCK_SLOT: begin
-        read_data = DATA_W'(slot_shadow_q[decode.slot_index]);
+        read_data = '0;  // from the read port of the table
       end
       default: begin
         read_data = '0;
@@ -454,6 +455,8 @@ module sdl_mgmt
   end
 
   // APB RESPONSE
+  // The read data register holds a value only in the access phase of a read and is zero
+  // in every other cycle, so that an interconnect can OR the read data of its slaves.
   logic [DATA_W-1:0] prdata_q;
   logic              pslverr_q;
 
@@ -464,8 +467,8 @@ module sdl_mgmt
       pslverr_q <= 1'b0;
     end else begin
       pready_q <= 1'b1;
+      prdata_q <= (setup && !apb_req.pwrite) ? read_data : '0;
       if (setup) begin
-        prdata_q  <= read_data;
         pslverr_q <= !hit;
       end
     end
@@ -474,7 +477,7 @@ module sdl_mgmt
   always_comb begin
     apb_rsp         = '0;
     apb_rsp.pready  = pready_q;
-    apb_rsp.prdata  = prdata_q;
+    apb_rsp.prdata  = prdata_q | DATA_W'(slot_read_mask[NV-1:0]);
     apb_rsp.pslverr = pslverr_q && apb_req.psel && apb_req.penable;
   end
 

@@ -32,6 +32,9 @@ module sdl_fv_mac
   logic          [MAX_VCS-1:0]               slot_mask;
   logic          [     NV-1:0][CREDIT_W-1:0] credit;
   sdl_mac_stat_t                             stat;
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [MAX_VCS-1:0]               slot_read_mask;  // table read port, not used here
+  // verilator lint_on UNUSEDSIGNAL
 
   // A frame is taken only while a grant is offered.
   assign grant_take = take_request && grant.valid;
@@ -55,6 +58,9 @@ module sdl_fv_mac
       .slot_mask       (slot_mask),
       .ctrl            (ctrl),
       .slot_wr         (slot_wr),
+      .slot_read       (1'b0),
+      .slot_read_index ('0),
+      .slot_read_mask  (slot_read_mask),
       .credit          (credit),
       .stat            (stat)
   );

@@ -33,6 +33,9 @@ module tb_sdl_mac;
   logic [MAX_VCS-1:0] slot_mask;
   sdl_mac_ctrl_t ctrl;
   sdl_slot_wr_t slot_wr;
+  logic slot_read;
+  logic [SLOT_W-1:0] slot_read_index;
+  logic [MAX_VCS-1:0] slot_read_mask;
   logic [NV-1:0][CREDIT_W-1:0] credit;
   sdl_mac_stat_t stat;
 
@@ -55,6 +58,9 @@ module tb_sdl_mac;
       .slot_mask       (slot_mask),
       .ctrl            (ctrl),
       .slot_wr         (slot_wr),
+      .slot_read       (slot_read),
+      .slot_read_index (slot_read_index),
+      .slot_read_mask  (slot_read_mask),
       .credit          (credit),
       .stat            (stat)
   );
@@ -104,6 +110,8 @@ module tb_sdl_mac;
   int unsigned shown_words[MAX_VCS];  // registered copy shown on txb_words_ready
   int unsigned far_outstanding[MAX_VCS];  // credit announced by the far end, not yet used
   bit frame_active = 0;
+  bit read_pending = 0;  // table read port driven in the last cycle
+  bit [MAX_VCS-1:0] read_expected = '0;
   int unsigned frame_vc;
   int unsigned frame_len;
   int unsigned frame_sent;
@@ -210,6 +218,10 @@ module tb_sdl_mac;
                e.slot,
                e.slot_mask
                ));
+    end
+    if (slot_read_mask != (read_pending ? read_expected : '0)) begin
+      tb_error($sformatf(
+               "table read %b, model %b (read %0d)", slot_read_mask, read_expected, read_pending));
     end
     if (stat.ev_overuse != e.overuse || stat.ev_underuse != e.underuse) begin
       tb_error($sformatf(
@@ -392,6 +404,11 @@ module tb_sdl_mac;
       if (rand_below(4) == 0) in.slot_wr_index = model.slot;
     end
 
+    // table reads, half of those beside a write on the written entry
+    slot_read = rand_below(4) == 0;
+    slot_read_index = SLOT_W'(rand_below(SLOTS));
+    if (in.slot_wr_valid && rand_below(2) == 0) slot_read_index = SLOT_W'(in.slot_wr_index);
+
     // registered views
     for (int v = 0; v < NV; v++) in.words_ready[v] = shown_words[v];
     for (int v = NV; v < MAX_VCS; v++) in.words_ready[v] = 0;
@@ -429,6 +446,8 @@ module tb_sdl_mac;
       if (stat.ev_underuse != '0) underuse_seen++;
       drive_cycle();
       model.step(in);
+      read_pending  = slot_read;
+      read_expected = model.slot_table[slot_read_index];
       cycle++;
       @(negedge clk);
       if (knobs.measure_share && frames_done >= SHARE_FRAMES) break;
@@ -567,6 +586,8 @@ module tb_sdl_mac;
     link_up = 1;
     slot_tick = 0;
     slot_wr = '0;
+    slot_read = 0;
+    slot_read_index = '0;
     fill_inputs_from_ctrl();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
