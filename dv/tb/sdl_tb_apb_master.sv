@@ -19,6 +19,42 @@ module sdl_tb_apb_master #(
 
   initial req = '0;
 
+  // RESPONSE RULES
+  // PRDATA is zero in every cycle but the last access cycle of a read, and PSLVERR is low
+  // in every cycle but the last access cycle of a transfer. Both are sampled at the falling
+  // edge, where the request and the response of the cycle are settled.
+  int unsigned rule_faults = 0;
+
+  always @(negedge clk) begin
+    bit completing;
+    completing = req.psel && req.penable && rsp.pready === 1'b1;
+    if (!(completing && !req.pwrite) && rsp.prdata !== '0) begin
+      if (++rule_faults <= 10) begin
+        tb_error($sformatf(
+                 "%s: prdata %h outside the completion of a read (psel %b penable %b pwrite %b pready %b)",
+                 NAME,
+                 rsp.prdata,
+                 req.psel,
+                 req.penable,
+                 req.pwrite,
+                 rsp.pready
+                 ));
+      end
+    end
+    if (!completing && rsp.pslverr !== 1'b0) begin
+      if (++rule_faults <= 10) begin
+        tb_error($sformatf(
+                 "%s: pslverr %b outside the completion of a transfer (psel %b penable %b pready %b)",
+                 NAME,
+                 rsp.pslverr,
+                 req.psel,
+                 req.penable,
+                 rsp.pready
+                 ));
+      end
+    end
+  end
+
   // The setup phase is driven at the next clock edge, so a caller that starts an access
   // right after an edge gets its setup phase sampled at the following one.
   task automatic access (input bit write, input logic [11:0] address, input logic [31:0] wdata,
