@@ -125,7 +125,7 @@ test-mac: $(BUILD)/tb_mac_small/Vtb_sdl_mac $(BUILD)/tb_mac_large/Vtb_sdl_mac
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of rtl/. CI runs
 # the share of the units whose own tests pass.
-MUTANT_CI_UNITS := lane mlane rtx rrx vcb mac
+MUTANT_CI_UNITS := lane mlane rtx rrx vcb mac mgmt
 
 mutants:
 	MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(TB_FLAGS)" bash dv/mutants/run.sh all

@@ -57,10 +57,17 @@ for id in "$@"; do
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
   if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
-    echo "$id: line $line of $file no longer holds the old text"
-    status=1
-    continue
+    # The line has moved: the nearest copy of its text is taken.
+    line=$(grep -n -x -F -- "$old" "$dir/$file" | cut -d: -f1 |
+      awk -v n="$line" '{ d = $1 - n; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = $1 } }
+        END { print at }')
+    if [ -z "$line" ]; then
+      echo "$id: the old text is no longer in $file"
+      status=1
+      continue
+    fi
   fi
+  echo "$id: line $line of $file"
   NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
     "$dir/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/$file"
 

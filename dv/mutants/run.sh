@@ -179,7 +179,7 @@ run_one() {
   fi
   if [ "$verdict" = SURVIVED ] && [ -f "$equivalent" ]; then
     local module
-    module=$(awk -F'\t' -v i="$id" '$1 == i { print $2 }' "$equivalent")
+    module=$(awk -F'\t' -v i="$id" '$1 == i && $3 == "runner" { print $2 }' "$equivalent")
     [ -n "$module" ] && verdict=$(prove_equivalent "$dir" "$module")
   fi
   echo "$verdict" > "$dir/verdict"
@@ -210,8 +210,15 @@ END
   fi
 }
 
+# Rows whose equivalence proof runs outside the runner, by the script named in its row.
+proof_elsewhere() {
+  [ -f "$equivalent" ] &&
+    awk -F'\t' -v i="$1" '$1 == i && $3 != "runner" { print $3; f = 1 } END { exit !f }' "$equivalent"
+}
+
 # SELECTED ROWS
 ids=()
+elsewhere=()
 rows=()
 tests=()
 kinds=()
@@ -220,6 +227,10 @@ declare -A seen_kind=()
 while IFS=$'\t' read -r id unit class file line old new test; do
   case "$id" in '#'* | id | '') continue ;; esac
   if [ "$units" != all ] && ! echo " $units " | grep -q " $unit \| $id "; then continue; fi
+  if proof_elsewhere "$id" > /dev/null; then
+    elsewhere+=("$id")
+    continue
+  fi
   ids+=("$id")
   rows+=("$id"$'\t'"$unit"$'\t'"$class"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test")
   if [ -z "${seen_test[$test]-}" ]; then
@@ -283,5 +294,10 @@ if [ $caching = 1 ]; then
   ccache --print-stats | awk '$1 ~ /_cache_hit$/ { hits += $2 } $1 == "cache_miss" { misses += $2 }
     END { printf "ccache: %d objects from the cache, %d compiled\n", hits, misses }'
 fi
+for id in "${elsewhere[@]}"; do
+  printf '%s\tnot run, equivalence proof outside this runner: bash %s %s\n' "$id" \
+    "$(proof_elsewhere "$id")" "$id"
+done
 echo "${#ids[@]} mutants, $killed killed or shown equivalent, $bad neither killed, equivalent nor waived"
+[ ${#elsewhere[@]} -eq 0 ] || echo "${#elsewhere[@]} more with their equivalence proof outside this runner"
 [ ${#ids[@]} -gt 0 ] && [ $bad -eq 0 ]

@@ -50,7 +50,7 @@ The test command, which `.ci/run` calls, is
 | `make test` | the unit testbenches of `sdl_lane`, the multi-lane receiver, the data link layer (`sdl_rtx` and `sdl_rrx` back to back) and `sdl_mac`, and the top-level tests of two codecs back to back, each in the small and the large build where it applies |
 | `make synth-ram-check` | the RAM wrappers as synthesis maps them, on models of the memory macros |
 | `make formal` | SymbiYosys proofs of the deskew FIFO, the elastic buffer (one clock and two free clocks) and the MAC credit rule, a bounded proof (16 cycles) of the data retry buffer, and their simulation twins in Verilator |
-| `make mutants-ci` | the mutants of `sdl_lane`, `sdl_mlane`, `sdl_rtx`, `sdl_rrx`, `sdl_vcb` and `sdl_mac` from `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of `rtl/` against its test (`make mutants` runs every row, `sdl_mgmt` too) |
+| `make mutants-ci` | the mutants of every unit from `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of `rtl/` against its test (`make mutants` runs the same rows). Rows whose equivalence proof runs outside CI are only listed, and `bash dv/mutants/prove_mgmt.sh m29 m30` proves them |
 | `make coverage` | every `make test` list on testbenches built with line and user coverage, reported for `rtl/` per unit against 90 % of lines and branches, with the cover points of the test plan (not part of CI) |
 | `make synth`, `make synth-units`, `make synth-sdc-check` | synthesis and timing for ASAP7, cells per unit, and the one SDC loaded on every unit (not part of CI) |
 | `make pnr` | one unit (`PNR_BLOCK`, `sdl_lane` by default) through the stock layout flow to routed nets, with setup and hold at both corners (not part of CI) |
