@@ -155,6 +155,20 @@ finds symbol and word alignment itself from K28.7, so ``rx_data`` may arrive at 
 offset. ``rx_los`` is synchronized inside the codec. A lane whose ``rx_clk`` stops is
 treated as having lost its signal.
 
+APB port
+--------
+
+The register port is an APB4 slave (see :doc:`registers` for its timing and map). Its
+response keeps to the following rules in every cycle, also while ``rst_n`` is low, so that
+an interconnect can OR the read data and error flags of its slaves.
+
+- ``prdata`` is zero in every cycle except the last access cycle of a read, which is the
+  cycle with ``psel``, ``penable`` and ``pready`` high and ``pwrite`` low. It is zero in
+  the setup phase, in the wait state after reset (``pready`` low), in both phases of a
+  write and between transfers. A read of an unmapped or unaligned address returns zero.
+- ``pslverr`` is low in every cycle except the last access cycle of a transfer, the cycle
+  with ``psel``, ``penable`` and ``pready`` high.
+
 Reset behaviour at the ports
 ----------------------------
 

@@ -53,9 +53,6 @@ Not yet tested
 - The same-cycle register rules are tested with loss-of-signal events only
   (``same_cycle``). The BW_LIMIT rule is stated at the internal ``frame_done`` input,
   which the ports do not show to the cycle, so it is not tested.
-- The new management checks (``pprot``, ``credit_violation``, ``same_cycle``,
-  ``slot_mask_write``) have not been made to fail once on a wrong expectation, apart from
-  the slot mask check, which killed mutant m27.
 - ``frame_counts`` (large build, exact FRAMES_OK and FRAMES_RESENT against the wire)
   fails and stands in the known-failure list of the large build. FRAMES_RESENT reads 207
   at end a against 197 data and FCT frames sent again on the wire (seed 63). We take it to
@@ -87,14 +84,17 @@ Not yet tested
   block would drop out of the proofs unnoticed.
 - ``make test`` simulates the behavioural RAM models only. The RAM wrappers as synthesis
   maps them are checked by ``make synth-ram-check``, which is not part of CI.
-- The mutant rows of ``sdl_mgmt`` are not part of CI. m27 is killed by
-  ``slot_mask_write`` and m29 and m30 are shown equivalent by eqy with
-  ``dv/mutants/prove_mgmt.sh`` (about 37 minutes per proof on a loaded machine). m28
-  survives every test: it changes ``prdata`` only outside an APB transfer, where neither
-  APB4 nor :doc:`registers` defines it, so no test written from the documents can catch
-  it, eqy cannot show it equivalent at the ports, and both waivers are used. A rule for
-  ``prdata`` between transfers in :doc:`registers`, or a third waiver, is the architect's
-  decision.
+- m29 and m30 of the mutant table are shown equivalent by ``dv/mutants/prove_mgmt.sh``,
+  which runs outside CI. Their proofs ran on ``sdl_mgmt`` before the register block's copy
+  of the slot table was removed and the read data register was made to clear after each
+  transfer, and have not been run since.
+- ``make mutants-ci`` has not been run with ``sdl_mgmt`` in its unit list. The machine was
+  too loaded for the runner's base build, so m28 was applied, built and run by hand in the
+  runner's way, and m34 has not been run at all (see :doc:`verification`, "Rows of
+  sdl_mgmt").
+- The large top-level list has not been run since the slot table read port and the read
+  data rule went in. Lint, elaboration, the ``sdl_mac`` unit tests and the MAC proofs pass
+  in both builds.
 
 Weaknesses found by reasoning or by unit harnesses
 --------------------------------------------------
@@ -139,5 +139,7 @@ Weaknesses found by reasoning or by unit harnesses
 - ``sdl_rtx``: a NACK input reaches ``txb_take`` in the same cycle, 1,616 ps inside the
   unit, which leaves +304 ps with 20 % port budgets before wires (``make
   synth-sdc-check``). It does not fail, but it may after a unit-by-unit layout.
-- ``sdl_mgmt`` keeps a flip-flop shadow of the slot table for read-back (512 flip-flops and
-  a 64-way multiplexer), which a read port on the table in ``sdl_mac`` could replace.
+- The APB master of the testbench leaves an idle cycle between transfers, so a read of a
+  slot table entry right behind a write to it is never driven at the top level. The read
+  port's forwarding of that write is checked only in the ``sdl_mac`` unit testbench and by
+  an assertion in ``sdl_mac_slot``.

@@ -37,6 +37,9 @@ Port                  Dir     Type                Meaning
 ``slot_mask``         out     8 bits              VCs allowed in the current slot
 ``ctrl``              in      ``sdl_mac_ctrl_t``  QoS and slot settings from ``sdl_mgmt``
 ``slot_wr``           in      ``sdl_slot_wr_t``   slot table write from ``sdl_mgmt``
+``slot_read``         in      1 bit               slot table read from ``sdl_mgmt``
+``slot_read_index``   in      6 bits              entry to read
+``slot_read_mask``    out     8 bits              entry read in the cycle before, else zero
 ``credit``            out     NV x 12 bits        far-end credit per VC, for status
 ``stat``              out     ``sdl_mac_stat_t``  current slot, over-use and under-use pulses
 ====================  ======  ==================  =============================================
@@ -144,6 +147,12 @@ The slot number wraps from 63 to 0. ``slot_cut``, ``stat.slot`` and ``slot_mask`
 in the same cycle. ``slot_mask`` is the mask of the current slot. It also follows a write to
 the current slot's entry two cycles after ``slot_wr``, without a ``slot_cut``.
 
+Register reads of the table use a read port of its own. In the cycle after ``slot_read``,
+``slot_read_mask`` holds entry ``slot_read_index`` as it stands after that cycle, so a
+``slot_wr`` to the same entry in the cycle of the read is included. After a cycle without
+``slot_read`` it is zero. The port is registered and sits beside the path from the table to
+``slot_mask``, which it does not lengthen.
+
 On ``slot_cut``, ``sdl_rtx`` ends a first transmission whose VC is not in ``slot_mask``
 and refunds its unsent words. The grant is low in the cycle of ``slot_cut`` and the cycle
 after, and from the second cycle after ``slot_cut`` it is computed with the new mask.
@@ -185,8 +194,9 @@ Unit testbench
 The testbench in ``dv/unit/mac`` runs ``sdl_mac`` alone in both builds. Models of the frame
 builder, the TX buffers, the retry buffer and the far end drive it within the rules below,
 and a cycle model written from this chapter predicts the grant, the credit, the slot
-outputs and the over-use and under-use pulses, which are compared in every cycle. The
-testbench also checks that no frame takes words that its TX buffer does not hold and that
+outputs and the over-use and under-use pulses, which are compared in every cycle. A
+quarter of the cycles also read a random table entry, half of them the entry written in
+the same cycle, and the read port is compared with the model's table. The testbench also checks that no frame takes words that its TX buffer does not hold and that
 no VC sends beyond the credit that the far end announced. The ``share`` test runs 10,000
 frames with every VC at one priority and saturated, and fails when a VC's share of the
 words is more than 2 % of its reservation away from it.

@@ -331,6 +331,8 @@ VCS      VCs-1:0   RW      all ones  bit v set: VC v may start data frames in sl
 =======  ========  ======  ========  ===================================================
 
 A write reaches the medium access controller on ``slot_wr`` in the cycle after its access
-phase. A read returns a copy kept in the register block. A write to the entry of the
-current slot changes the grants offered from then on. It ends a frame in progress only
+phase. A read returns the entry of the table in the medium access controller, through a read port that the register block
+addresses in the setup phase, and it sees every earlier write, also one whose access phase
+ends right before the read's setup phase. A write to the entry of the current slot changes
+the grants offered from then on. It ends a frame in progress only
 while a slot cut is still held in the frame builder (see :doc:`rtx`, "Slot cut").

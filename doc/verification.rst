@@ -31,7 +31,8 @@ Testbench
    * - ``dv/tb/sdl_tb_bc_source.sv``, ``dv/tb/sdl_tb_bc_sink.sv``
      - random broadcast source and backpressuring sink
    * - ``dv/tb/sdl_tb_apb_master.sv``
-     - APB4 read and write tasks with a ``pslverr`` check and a ``pready`` time-out
+     - APB4 read and write tasks with a ``pslverr`` check and a ``pready`` time-out, and
+       the response rules of the APB port checked in every cycle
    * - ``dv/tb/sdl_tb_scoreboard.sv``
      - reference model and scoreboard for one direction
    * - ``dv/tb/sdl_tb_lane_monitor.sv``, ``dv/tb/sdl_tb_link_monitor.sv``
@@ -663,6 +664,14 @@ the wait states of each access. A test can set the ``PPROT`` value that it drive
 every transfer (zero otherwise). Outside reset every access of these tests must complete in
 its first access cycle.
 
+The master also checks the response rules of :doc:`interface` ("APB port") at the falling
+edge of every cycle, in every top-level test and from the start of the simulation. It
+reports ``prdata`` other than zero in any cycle that is not the last access cycle of a read
+(wait states included), and ``pslverr`` high in any cycle that is not the last access cycle
+of a transfer. The master always leaves one idle cycle between its transfers, so a read
+right behind a write is not driven at the top level. The slot table read port that such a
+read relies on is checked in the ``sdl_mac`` unit testbench instead (see :doc:`mac`).
+
 Forged credit and frame starts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -853,10 +862,37 @@ Tests
 Each check of the tests up to ``lane_control`` was made to fail once with a deliberately
 wrong expectation in a scratch copy of the tests. The exception is the check that no
 FRAMES_LOST interrupt follows a peer reset that flushed nothing, because every peer reset
-in these tests flushes frames. The checks of ``pprot``, ``credit_violation``,
-``same_cycle``, ``slot_mask_write`` and ``frame_counts`` have not been made to fail that
-way yet, because the scratch build did not finish. The slot mask check did fail on the
-deliberate fault m27 of the mutant table, which drops every slot table write.
+in these tests flushes frames. The slot mask check failed on m27 of the mutant table, which
+dropped every slot table write. The checks of ``frame_counts`` have not been made to fail.
+
+The checks of ``pprot``, ``credit_violation`` and ``same_cycle`` were each run once against
+a deliberate fault placed in a copy of ``rtl/``, with the small top-level testbench built
+from that copy. The table gives the fault and the first error that the test reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Fault
+     - Result
+   * - ``pprot``
+     - ``rtl/sdl_mgmt.sv``, the write strobe: ``... && apb_req.pwrite;`` becomes
+       ``... && apb_req.pwrite && !apb_req.pprot[1];``, so a non-secure write is dropped
+     - FAIL with 2,167 errors, the first ``end a: LANE_CTRL(0) reads 00000001, expected
+       00000000 under mask ffffffff (PPROT 1)`` (the lanes were stopped by a write with
+       PPROT 7), then IRQ_ENABLE, BUCKET, INIT_TIMEOUT and SLOT_CTRL at both ends
+       unchanged after the pattern and strobe writes (only the first 50 errors are printed)
+   * - ``credit_violation``
+     - ``rtl/sdl_mgmt_events.sv``, the CREDIT_VIOL counters: ``.step
+       (vcb_ev.ev_rx_overflow[v])`` becomes ``.step (vcb_ev.ev_rx_overflow[0])``, so every
+       counter counts the violations of VC0
+     - FAIL with 2 errors: ``end b: CREDIT_VIOL(1) reads 00000000, expected 00000001``
+       after the frame beyond the credit and again after the drain
+   * - ``same_cycle``
+     - ``rtl/sdl_mgmt_counter.sv``, the clear: ``count_q <= COUNT_W'(step);`` becomes
+       ``count_q <= '0;``, so a clear drops an event of its own cycle
+     - FAIL with 1 error: ``end b: LANE_LOS(0) cleared in the cycle of its event is 0,
+       expected 1 to 1 (the event is kept)``
 
 ``frame_counts`` is in the large list and, not yet having been run, also in its
 known-failure list.
@@ -1813,15 +1849,17 @@ applies each to a copy of ``rtl/`` and runs the test named in its row. A test fa
 including the cycle watchdog, is a kill. A build error, a moved line that cannot be found
 or the wall-clock limit is not. A survivor listed in ``dv/mutants/equivalent.tsv`` is
 compared with the original module by eqy, and ``dv/mutants/waived.tsv`` holds the waived
-rows with their reasons (at most two).
+rows with their reasons (at most two). A row of ``equivalent.tsv`` names its proof: either
+the runner's own eqy flow, or a script that runs outside the runner and outside CI. The
+runner does not run rows of the second kind and lists each of them with the command that
+proves it.
 
 CI runs the rows of ``sdl_lane``, ``sdl_rtx``, ``sdl_rrx`` and ``sdl_mac``
 (``make mutants-ci``). In the run on a clean clone, 15 of those 18 were killed (six of them
 by an assertion in the mutated unit), m03 was shown equivalent by eqy, and m09 and m24
 are waived: m09 changes hold words that are never read, and m24 differs only when BW_MIN
-is not below BW_MAX, which the register description forbids. The rows of ``sdl_mgmt``
-run on the top-level testbench and have not been run yet. The rows of ``sdl_mlane`` and
-``sdl_vcb`` are described below.
+is not below BW_MAX, which the register description forbids. The rows of ``sdl_mlane``,
+``sdl_vcb`` and ``sdl_mgmt`` are described below.
 
 Runner
 ~~~~~~
@@ -1950,3 +1988,66 @@ row now names ``core_reset_a``, where end B's peer reset cuts packets in progres
 reference model finds them joined to later words. ``bash dv/mutants/run.sh m06 m08 m33``
 with the new test names passed both tests on the unmodified ``rtl/`` and killed all three
 rows, so every row of ``sdl_mlane`` and ``sdl_vcb`` is now killed or shown equivalent.
+
+Rows of sdl_mgmt
+~~~~~~~~~~~~~~~~
+
+``MUTANT_CI_UNITS`` includes ``sdl_mgmt``, so ``make mutants-ci`` runs m28 and m34 against
+their tests in the small top-level testbench. m29 and m30 are shown equivalent by
+``dv/mutants/prove_mgmt.sh``, which runs eqy on ``sdl_mgmt`` as elaborated in each build
+top. It took about 37 minutes per row and build on a loaded machine, so it runs outside CI,
+and the runner only lists these two rows.
+
+Two changes of ``sdl_mgmt`` touched these rows. The register block no longer keeps its own
+copy of the slot table and reads the table through a read port of ``sdl_mac``, and the
+read data register is cleared after each transfer (see :doc:`interface`, "APB port").
+
+- m27 has left the table. Its line, the valid bit of a slot table write at line 276, was
+  realigned by Verible when the copy's write beside it went away, so its old text is no
+  longer in the file. ``dv/mutants/draw.sh 34 mgmt 1`` drew m34 in its place, a control
+  row as the class count asks. Chance gave it the same statement in its new form, with the
+  same fault.
+- m28 sets the setup strobe in every cycle of a legal APB sequence, the last access cycle
+  included, so the read data register is loaded between transfers as well. Before the read data rule, ``prdata``
+  changed only where nothing defined it, and the row survived every test. Under the rule,
+  ``prdata`` shows the data of the last address after each access, which the response
+  check of the APB master reports. Its line did not change, so its old and new text stand.
+- The lines of m29 and m30 moved but did not change. Their proofs were run before the two
+  changes above and have not been run since. ``prove_mgmt.sh`` now takes the nearest copy
+  of a moved line, as the runner does.
+
+The runner's own base build of the small top-level testbench did not finish on the loaded
+machine, so ``make mutants-ci`` has not been run with ``sdl_mgmt`` in its list. m28 was run
+by hand in the runner's way: a copy of ``rtl/``, the row applied by the same line search and
+line replacement, a build of the small top-level testbench from the copy, and the row's
+test. The unmodified RTL passed ``reset_access`` (seed 15, 21 s), ``registers``
+(seed 31, 84 s) and ``slot_mask_write`` (seed 61, 58 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Test
+     - Verdict
+   * - m28
+     - ``sdl_mgmt``, line 86: the setup strobe is set between transfers and in the last
+       access cycle
+     - ``top_small reset_access 15``
+     - killed by a test check, the response check of the APB master: ``apb b: prdata
+       00000211 outside the completion of a read (psel 0 penable 0 pwrite 0 pready 1)``
+       from 113 ns, the CONFIG value read at reset release shown again in idle cycles
+   * - m29
+     - ``sdl_mgmt``, line 328: one pass too many in the link counter clears
+     - ``top_small reset_access 15``
+     - shown equivalent by ``prove_mgmt.sh`` in both builds, before the changes above
+   * - m30
+     - ``sdl_mgmt``, line 322: one pass too many in the lane counter clears
+     - ``top_small reset_access 15``
+     - shown equivalent by ``prove_mgmt.sh`` in both builds, before the changes above
+   * - m34
+     - ``sdl_mgmt``, line 273: no slot table write is passed to ``sdl_mac``
+     - ``top_small slot_mask_write 61``
+     - not run. Its build did not finish in time. The same fault on the old form of the
+       line (m27) was killed by this test.
+
