@@ -157,7 +157,7 @@ regress: $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_large/Vsdl_tb_top
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of rtl/. CI runs
 # the share of the units whose own tests pass.
-MUTANT_CI_UNITS := lane mlane rtx rrx vcb mac
+MUTANT_CI_UNITS := lane mlane rtx rrx vcb mac mgmt
 
 # The copies compile without C++ optimization, because each runs one short test and the
 # compile of the top-level testbench takes most of a row's time.

@@ -52,7 +52,7 @@ The test command, which `.ci/run` calls with `N` set to the number of cores (`np
 | `make regress` | every seed of the random tests that `make test` runs with fewer seeds (`dv/tests/cases/regress_small.list` and `regress_large.list`, not part of CI) |
 | `make synth-ram-check` | the RAM wrappers as synthesis maps them, on models of the memory macros |
 | `make formal` | SymbiYosys proofs of the deskew FIFO, the elastic buffer (one clock and two free clocks) and the MAC credit rule, bounded proofs at 3-bit numbers of the resend stream of `sdl_rtx` (12 cycles) and of delivery and NACK time in `sdl_rrx` (15 cycles), and their simulation twins in Verilator |
-| `make mutants-ci` | the mutants of `sdl_lane`, `sdl_mlane`, `sdl_rtx`, `sdl_rrx`, `sdl_vcb` and `sdl_mac` from `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of `rtl/` against its test (`make mutants` runs every row, `sdl_mgmt` too) |
+| `make mutants-ci` | the mutants of every unit from `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of `rtl/` against its test (`make mutants` runs the same rows). Rows whose equivalence proof runs outside CI are only listed, and `bash dv/mutants/prove_mgmt.sh m29 m30` proves them |
 | `make synth`, `make synth-units`, `make synth-sdc-check` | synthesis and timing for ASAP7, cells per unit, and the one SDC loaded on every unit (not part of CI) |
 | `make pnr` | one unit (`PNR_BLOCK`, `sdl_lane` by default) through the stock layout flow to routed nets, with setup and hold at both corners (not part of CI) |
 | `make model` | the Murphi models of the retry protocol (needs the `rumur` package, not part of CI) |
