@@ -35,6 +35,10 @@ are in the README and in :doc:`verification`.
   copies, and into the large build's share tests of 10,000 frames. ``lane_ppm`` in the
   large build takes about 83 s, over the 60 s aim for one test, because two CC words per
   cable at 80 ppm need 87,500 cycles of traffic.
+- The VC buffers are 55% of the standard cells of the large build. A smaller store (commit
+  ``81bfa0a``, 24% less placed area per TX buffer and 11% per RX buffer) was measured but
+  is not in the RTL, because the top-level lists have not been run on it. The figures are
+  in :doc:`implementation`, section VC buffer store.
 
 Not yet tested
 --------------
