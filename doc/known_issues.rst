@@ -58,6 +58,10 @@ are in the README and in :doc:`verification`.
   that run compiled at ``-O1``. The gain of compiling the copies at ``-O0`` is not measured.
 - ``lane_ppm`` in the large build takes about 83 s, over the 60 s aim for one test,
   because two CC words per cable at 80 ppm need 87,500 cycles of traffic.
+- The VC buffers are 55% of the standard cells of the large build. A smaller store (commit
+  ``81bfa0a``, 24% less placed area per TX buffer and 11% per RX buffer) was measured but
+  is not in the RTL, because the top-level lists have not been run on it. The figures are
+  in :doc:`implementation`, section VC buffer store.
 
 Not yet tested
 --------------
