@@ -46,3 +46,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# POWER GRID
+export PDN_TCL = $(SDL_ROOT)/syn/pdn.tcl
