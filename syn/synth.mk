@@ -99,39 +99,54 @@ $(addprefix synth-sdc-check-,$(SYN_BUILDS)): synth-sdc-check-%:
 
 # LAYOUT
 # The stock flow takes PNR_BLOCK alone from the same configuration and SDC, through routing
-# and extraction. The target fails on an unrouted net, a router DRC violation or a negative
-# setup or hold slack at either corner.
+# and extraction. syn/pnr_report.tcl times the routed block at both corners, and the target
+# fails on an unrouted net, a router DRC violation or a negative setup or hold slack at
+# either corner. pnr-all takes every block of the layout plan and prints one table.
 PNR_BLOCK ?= sdl_lane
+PNR_BLOCKS = sdl_lane sdl_mlane sdl_rtx sdl_rrx sdl_vcb sdl_mac sdl_mgmt
 PNR_DIR = $(SYN_DIR)/pnr-$(PNR_BLOCK)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_BLOCK)/base
+PNR_COMMIT = $(shell git log -1 --format=%h -- rtl)$(if $(shell git status --porcelain -- rtl),-modified)
+
+.PHONY: pnr-report pnr-all $(addprefix pnr-block-,$(PNR_BLOCKS))
 
 pnr:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
 	@mkdir -p $(PNR_DIR)
+	echo $(PNR_COMMIT) > $(PNR_DIR)/rtl_commit.txt
 	cd $(PNR_DIR) && MAKEFLAGS= TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BLOCK=$(PNR_BLOCK) WORK_HOME=$(PNR_DIR) \
 	  NUM_CORES=$(SYN_CORES) finish > $(PNR_DIR)/flow.log 2>&1 \
 	  || (tail -30 $(PNR_DIR)/flow.log; exit 1)
+	$(MAKE) --no-print-directory pnr-report PNR_BLOCK=$(PNR_BLOCK)
+	@SDL_SUMMARIES=$(PNR_DIR)/summary.txt $(OPENROAD) -exit -no_init -no_splash syn/pnr_report.tcl
+
+# The summary is written again from a finished flow, with the commit recorded at its start.
+pnr-report:
+	@test -f $(PNR_RESULTS)/6_final.odb || (echo "pnr-report: $(PNR_BLOCK) has no final database"; exit 1)
+	@test -s $(PNR_DIR)/rtl_commit.txt || (echo "pnr-report: $(PNR_BLOCK) has no recorded commit"; exit 1)
 	cd $(PNR_DIR) && MAKEFLAGS= $(MAKE) -s -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BLOCK=$(PNR_BLOCK) WORK_HOME=$(PNR_DIR) \
 	  print-WC_LIB_FILES print-BC_LIB_FILES > $(PNR_DIR)/libs.txt
+	rm -f $(PNR_DIR)/summary.txt
 	SDL_RESULTS=$(PNR_RESULTS) SDL_OUT=$(PNR_DIR)/summary.txt \
+	  SDL_COMMIT=$$(cat $(PNR_DIR)/rtl_commit.txt) \
+	  SDL_ROUTE_LOG=$(PNR_DIR)/logs/asap7/$(PNR_BLOCK)/base/5_2_route.log \
 	  SDL_WC_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(PNR_DIR)/libs.txt)" \
 	  SDL_BC_LIBS="$$(sed -n 's/^BC_LIB_FILES: //p' $(PNR_DIR)/libs.txt)" \
 	  $(OPENROAD) -exit -no_init -no_splash syn/pnr_report.tcl > $(PNR_DIR)/report.log 2>&1 \
 	  || (tail -30 $(PNR_DIR)/report.log; exit 1)
-	@drc=$$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' \
-	    $(PNR_DIR)/logs/asap7/$(PNR_BLOCK)/base/5_2_route.log | tail -1); \
-	  test -n "$$drc" || { echo "pnr: no violation count in the route log"; exit 1; }; \
-	  echo "drc_violations $$drc" >> $(PNR_DIR)/summary.txt
-	@cat $(PNR_DIR)/summary.txt
-	@for key in unrouted_nets drc_violations "setup WC" "hold WC" "setup BC" "hold BC"; do \
-	  grep -q "^$$key " $(PNR_DIR)/summary.txt \
-	    || { echo "pnr: summary has no '$$key' line"; exit 1; }; \
-	done
-	@awk '/^unrouted_nets / && $$2 != 0 {bad = 1} /^drc_violations / && $$2 != 0 {bad = 1} \
-	  /^(setup|hold) / && $$3 < 0 {bad = 1} END {exit bad}' $(PNR_DIR)/summary.txt \
-	  || (echo "pnr: $(PNR_BLOCK) does not meet the layout criteria"; exit 1)
+
+# Every block is tried, a failing one does not stop the others, and the table then fails
+# on any block that did not finish or pass. make -j2 pnr-all runs two at a time.
+pnr-all:
+	-$(MAKE) --no-print-directory -k $(addprefix pnr-block-,$(PNR_BLOCKS))
+	@SDL_SUMMARIES="$(foreach b,$(PNR_BLOCKS),$(SYN_DIR)/pnr-$(b)/summary.txt)" \
+	  $(OPENROAD) -exit -no_init -no_splash syn/pnr_report.tcl
+
+$(addprefix pnr-block-,$(PNR_BLOCKS)): pnr-block-%:
+	@rm -f $(SYN_DIR)/pnr-$*/summary.txt
+	$(MAKE) --no-print-directory pnr PNR_BLOCK=$*
 
 # MAPPED WRAPPER CHECK
 # The RAM wrappers as synthesis maps them, on simulation models of the macros, against a
