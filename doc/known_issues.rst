@@ -20,15 +20,17 @@ are in the README and in :doc:`verification`.
   stood in front of a slot start reached 3 (5 in the small build), against a worst case
   of one or two per VC, because the FCT generator cannot be driven that far from the
   ports.
-- ``make pnr`` has been run on ``sdl_lane`` alone (every net routed, no router violation,
-  no negative setup or hold slack at either corner). The other blocks of the layout plan
-  are not run, and the reduced one-VC ``sdl_vcb`` needs a configuration override that
-  ``syn/config.mk`` does not pass yet. The gate-level check from X in Icarus is not set up.
-- ``make pnr PNR_BLOCK=sdl_rtx`` (RTL of ``ca18a44``) routed every net with no router
-  violation after four iterations, but the flow's final report stopped on the power grid
-  check, because the VDD pins of a data retry buffer macro are not connected to the grid.
-  No slack was reported. Blocks with memory macros need power straps over the macros in
-  the flow configuration before they can pass ``make pnr``.
+- Of the seven blocks of the layout plan, only ``sdl_lane`` has passed ``make pnr``
+  (RTL of ``801aedb``). The runs on ``sdl_rtx`` and ``sdl_rrx`` (RTL of ``a260317``,
+  with the macro power grid of ``syn/pdn.tcl``) did not finish in the time available on
+  a shared machine and were stopped. ``sdl_mlane``, ``sdl_mac``, ``sdl_mgmt`` and the
+  one-VC ``sdl_vcb`` were not run, and the reduced ``sdl_vcb`` has only been taken
+  through the flow's synthesis. ``make pnr-all`` has not been run as a whole. The
+  gate-level check from X in Icarus is not set up.
+- The macro power grid has not yet been through a finished run. On the ``sdl_rtx``
+  floorplan every macro has 72 to 110 M4 to M5 vias on each supply net, but the flow's
+  final IR analysis, which stopped the earlier ``sdl_rtx`` run on an unconnected macro,
+  has not yet run on a block with macros.
 - CI (``.ci/run``) took 45 minutes on 8 cores, with a synthesis run beside it, against
   the half-hour aim of the requirements. On a machine with 2 cores it will take well over
   an hour. Most of the time goes into building the top-level testbenches and the mutant
@@ -138,6 +140,8 @@ Weaknesses found by reasoning or by unit harnesses
   against the shifting version, and a buffer is still about 7,500 cells.
 - ``sdl_rtx``: a NACK input reaches ``txb_take`` in the same cycle, 1,616 ps inside the
   unit, which leaves +304 ps with 20 % port budgets before wires (``make
-  synth-sdc-check``). It does not fail, but it may after a unit-by-unit layout.
+  synth-sdc-check``). After detailed placement in ``make pnr`` it is the unit's worst
+  setup path at +540 ps (1,380 ps inside the unit, slow corner, ideal clocks). It does
+  not fail there, and the routed figure is not yet known.
 - ``sdl_mgmt`` keeps a flip-flop shadow of the slot table for read-back (512 flip-flops and
   a 64-way multiplexer), which a read port on the table in ``sdl_mac`` could replace.

@@ -53,7 +53,7 @@ The test command, which `.ci/run` calls, is
 | `make mutants-ci` | the mutants of `sdl_lane`, `sdl_mlane`, `sdl_rtx`, `sdl_rrx`, `sdl_vcb` and `sdl_mac` from `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of `rtl/` against its test (`make mutants` runs every row, `sdl_mgmt` too) |
 | `make coverage` | every `make test` list on testbenches built with line and user coverage, reported for `rtl/` per unit against 90 % of lines and branches, with the cover points of the test plan (not part of CI) |
 | `make synth`, `make synth-units`, `make synth-sdc-check` | synthesis and timing for ASAP7, cells per unit, and the one SDC loaded on every unit (not part of CI) |
-| `make pnr` | one unit (`PNR_BLOCK`, `sdl_lane` by default) through the stock layout flow to routed nets, with setup and hold at both corners (not part of CI) |
+| `make pnr`, `make pnr-all` | one unit (`PNR_BLOCK`, `sdl_lane` by default), or every unit of the layout plan with one table, through the stock layout flow to routed nets, with setup and hold at both corners (not part of CI) |
 | `make model` | the Murphi models of the retry protocol (needs the `rumur` package, not part of CI) |
 
 Tools used: Verilator 5.052 (with ccache for the mutant builds), slang, Yosys with the slang front end, eqy, SymbiYosys with Yices, Python 3, the
@@ -81,9 +81,13 @@ The targets are the requirements' figures, measured in the large build by `make 
 | Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1472 ps | +1888 ps | `make synth` |
 | Worst setup slack on `rx_clk`, same conditions | +2008 ps | +2146 ps | `make synth` |
 | Layout of `sdl_lane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 5,497 of 5,497, 0, +1839 / +2242 ps, +4.0 / +17.5 ps | | `make pnr` |
+| Layout of `sdl_rtx`, `sdl_rrx` (whole) | not finished | | `make pnr` |
+| Layout of `sdl_mlane`, `sdl_mac`, `sdl_mgmt` (whole) and `sdl_vcb` (one VC, full-size buffers) | not run | | `make pnr` |
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
 `sdl_rrx` input, measured in the same run. The synthesis figures were taken from commit 4d92eb9 and the `sdl_lane` layout from
-801aedb, whose `sdl_lane` files are unchanged since (see
-`doc/implementation.rst`). `doc/known_issues.rst` lists the
+801aedb, whose `sdl_lane` files are unchanged since. Each block is laid out alone, whole,
+because each is under 40,000 cells. The exception is `sdl_vcb`, which has about 128,000
+cells with eight VCs and is laid out with one VC and the large build's buffer sizes, set by
+`syn/config.mk` (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
 failing tests and what is not yet built or tested.
