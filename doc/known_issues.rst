@@ -23,10 +23,15 @@ are in the README and in :doc:`verification`.
 - Of the seven blocks of the layout plan, only ``sdl_lane`` has passed ``make pnr``
   (RTL of ``801aedb``). The runs on ``sdl_rtx`` and ``sdl_rrx`` (RTL of ``a260317``,
   with the macro power grid of ``syn/pdn.tcl``) did not finish in the time available on
-  a shared machine and were stopped. ``sdl_mlane``, ``sdl_mac``, ``sdl_mgmt`` and the
+  a shared machine and were stopped, ``sdl_rtx`` in the hold repair after clock tree
+  synthesis (worst hold -181 ps, from -249 ps at ``u_retry.in_words``, no setup
+  violation) and ``sdl_rrx`` in the second iteration of detailed routing. ``sdl_mlane``, ``sdl_mac``, ``sdl_mgmt`` and the
   one-VC ``sdl_vcb`` were not run, and the reduced ``sdl_vcb`` has only been taken
-  through the flow's synthesis. ``make pnr-all`` has not been run as a whole. The
-  gate-level check from X in Icarus is not set up.
+  through the flow's synthesis. ``make pnr-all`` has not been run as a whole, and the
+  summary step of ``syn/pnr_report.tcl`` has not run on a routed database since the
+  commit and the router count moved into it. Its table step was tried on hand-written
+  summaries (a pass, a negative slack, an unparsed line, a missing line and a missing
+  file). The gate-level check from X in Icarus is not set up.
 - The macro power grid has not yet been through a finished run. On the ``sdl_rtx``
   floorplan every macro has 72 to 110 M4 to M5 vias on each supply net, but the flow's
   final IR analysis, which stopped the earlier ``sdl_rtx`` run on an unconnected macro,
