@@ -20,10 +20,22 @@ are in the README and in :doc:`verification`.
   stood in front of a slot start reached 3 (5 in the small build), against a worst case
   of one or two per VC, because the FCT generator cannot be driven that far from the
   ports.
-- ``make pnr`` has been run on ``sdl_lane`` alone (every net routed, no router violation,
-  no negative setup or hold slack at either corner). The other blocks of the layout plan
-  are not run, and the reduced one-VC ``sdl_vcb`` needs a configuration override that
-  ``syn/config.mk`` does not pass yet.
+- Of the seven blocks of the layout plan, only ``sdl_lane`` has passed ``make pnr``
+  (RTL of ``801aedb``). The runs on ``sdl_rtx`` and ``sdl_rrx`` (RTL of ``a260317``,
+  with the macro power grid of ``syn/pdn.tcl``) did not finish in the time available on
+  a shared machine and were stopped, ``sdl_rtx`` in the hold repair after clock tree
+  synthesis (worst hold -181 ps, from -249 ps at ``u_retry.in_words``, no setup
+  violation) and ``sdl_rrx`` in the second iteration of detailed routing. ``sdl_mlane``, ``sdl_mac``, ``sdl_mgmt`` and the
+  one-VC ``sdl_vcb`` were not run, and the reduced ``sdl_vcb`` has only been taken
+  through the flow's synthesis. ``make pnr-all`` has not been run as a whole, and the
+  summary step of ``syn/pnr_report.tcl`` has not run on a routed database since the
+  commit and the router count moved into it. Its table step was tried on hand-written
+  summaries (a pass, a negative slack, an unparsed line, a missing line and a missing
+  file).
+- The macro power grid has not yet been through a finished run. On the ``sdl_rtx``
+  floorplan every macro has 72 to 110 M4 to M5 vias on each supply net, but the flow's
+  final IR analysis, which stopped the earlier ``sdl_rtx`` run on an unconnected macro,
+  has not yet run on a block with macros.
 - ``make gls`` has been run in part, on the small build only, on the netlist of the RTL
   of ``bd72daa``. The reset check from X passed. The top-level test on the netlist has
   not run: its Verilator build was stopped unfinished after 55 minutes beside the other
@@ -31,11 +43,6 @@ are in the README and in :doc:`verification`.
   stopped by the kernel for lack of memory. The large build's netlist was not checked, and neither
   were its units, because ``make synth-large`` could not finish on that machine in the
   time available.
-- ``make pnr PNR_BLOCK=sdl_rtx`` (RTL of ``ca18a44``) routed every net with no router
-  violation after four iterations, but the flow's final report stopped on the power grid
-  check, because the VDD pins of a data retry buffer macro are not connected to the grid.
-  No slack was reported. Blocks with memory macros need power straps over the macros in
-  the flow configuration before they can pass ``make pnr``.
 - CI (``.ci/run``) took 45 minutes on 8 cores, with a synthesis run beside it, before the
   testbenches were built once with coverage. Its time on two cores is not measured. The
   run on a clean clone on two cores failed in ``make tbs`` after about 25 minutes, when
@@ -177,7 +184,9 @@ Weaknesses found by reasoning or by unit harnesses
   against the shifting version, and a buffer is still about 7,500 cells.
 - ``sdl_rtx``: a NACK input reaches ``txb_take`` in the same cycle, 1,616 ps inside the
   unit, which leaves +304 ps with 20 % port budgets before wires (``make
-  synth-sdc-check``). It does not fail, but it may after a unit-by-unit layout. A register
+  synth-sdc-check``). After detailed placement in ``make pnr`` it is the unit's worst
+  setup path at +540 ps (1,380 ps inside the unit, slow corner, ideal clocks), so it does
+  not fail there, and the routed figure is not yet known. A register
   on ``nack_rx`` would remove it, but it adds one cycle from NACK arrival to the resend.
   ``retry_timing`` (``make test-dll``) measured that step at 2 cycles in the large build
   and 2 to 3 in the small build, against the 3 of the retry budget, so the register would
