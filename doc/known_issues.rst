@@ -42,8 +42,9 @@ are in the README and in :doc:`verification`.
   ``/*verilator no_inline_task*/`` on the test groups, is the next step and has not been
   tried. The coverage point table, one function of 14,460 calls, took 7 minutes (large
   build) and over 12 minutes (small build) of CPU at ``-O1``. Run-once code now compiles
-  at ``-O0``, which took that table to 20 s, but no full build of the top-level testbenches
-  with the new options had finished when this was written. The top-level testbench of the
+  at ``-O0``, which took that table to 20 s and the whole small top-level testbench to
+  1,218 s of CPU. The large one has not been built with these options. The top-level
+  testbench of the
   small build also takes about 224 s of CPU to verilate against 70 s for the large build,
   for a reason not yet found.
 - ``make mutants-ci`` has not run in full with the present runner. Only m03 (shown

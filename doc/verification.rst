@@ -2057,9 +2057,10 @@ tasks apart (``/*verilator no_inline_task*/``) is the next step and has not been
 The coverage point table is the second cost. It is code that runs once, so the testbench
 builds now compile such code at ``-O0`` and the rest at ``-O1`` (``OPT_SLOW`` and
 ``OPT_FAST`` of Verilator's makefile), where ``-CFLAGS -O1`` used to compile all of it at
-``-O1``. We measured this on that one compile unit and checked that the MAC unit
-testbench builds and passes with the new options. A full build of the top-level
-testbenches with them was started but had not finished when these notes were written.
+``-O1``. With these options the small top-level testbench built in 1,228 s wall and
+1,218 s CPU (``make JOBS=2`` on ``taskset -c 6,7``) and passed ``bringup``, and the MAC unit
+testbench built and passed ``basic``. The large top-level testbench has not been built with
+them.
 The testbench in the small build also takes three times as long to verilate as in the
 large one, although the small design alone verilates in less than half the time of the
 large one. We have not found which pass causes this.
