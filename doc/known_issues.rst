@@ -77,9 +77,13 @@ Not yet tested
   fails and stands in the known-failure list of the large build. FRAMES_RESENT reads 207
   at end a against 197 data and FCT frames sent again on the wire (seed 63). We take it to
   be the overcount listed for ``sdl_mgmt`` below, but it was not traced frame by frame.
-- ``make coverage`` is part of CI. Its one full measurement by hand (lines 99.2 %,
-  branches 98.9 % of ``rtl/``) came before the ppm, management and mutant-row tests were
-  added. The figures of the CI run are in :doc:`verification`.
+- ``make coverage`` is part of CI and fails on the cover point
+  ``r2_1_outage_after_fresh_link``, which no test of either top-level list hits in its
+  present form (all lanes of the far end going down after a core reset and a first frame
+  from the reset end, before the far end sends one). A test for that case is needed, so
+  CI fails at ``make coverage`` until it is added. The top-level lists alone give 99.3 %
+  of lines and 98.6 % of branches of ``rtl/``. ``make coverage`` itself, with the unit
+  testbenches, has not run end to end.
 - Lines and branches reachable but never reached (``make coverage``): the initialization
   timer of ``sdl_lane_fsm`` at its maximum, deskew FIFO overflow and the group timer limit
   of ``sdl_mlane_rx`` (skew beyond 8 words), a CC column due while an ALIGN column holds it

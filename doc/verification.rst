@@ -1751,6 +1751,17 @@ their figures do not stand for them:
   handshake when the reset end sent its first frame, so its hits include ordinary
   link-ups. The present form counts only lanes that go down after being up.
 
+We ran ``small.list`` and ``large.list`` again on coverage binaries of the present sources
+(``make -k test-top test-large`` with ``TEST_JOBS=6``, testbenches built with
+``--output-groups 8`` and ``-CFLAGS -O1``): 57 and 98 passed, and ``frame_counts`` failed
+as listed. The top-level suites alone give 99.3 % of lines and 98.6 % of branches of
+``rtl/``. The three bins measured in their present form for the first time:
+
+- ``lost_nack``: 5 hits in each build;
+- ``r2_4_lane_rejoin``: 718 hits in the large build, none in the small one (one lane);
+- ``r2_1_outage_after_fresh_link``: no hit in either build, so ``make coverage`` fails on
+  it until a test reaches the case.
+
 These lines and branches are reachable and were not reached. Each needs a new test:
 
 - ``sdl_lane_fsm``: the initialization timer held at its maximum, which needs
