@@ -1743,13 +1743,13 @@ their figures do not stand for them:
 - ``lost_nack`` was then taken as a NACK whose polarity the far stream had not taken a
   cable delay plus 400 cycles later. The NACK that ``sdl_rrx`` repeats at the next END
   restores the episode well inside that time, which is why we take it that the bin never
-  fired. It now follows an aimed flip on a NACK and has not been measured.
+  fired. It now follows an aimed flip on a NACK, measured below.
 - ``r2_4_lane_rejoin`` also required the monitor to have seen link words on every lane,
   which a rejoining lane has not yet sent at its ALIGN column, so it never fired either.
-  It has not been measured in its present form.
+  Its present form is measured below.
 - ``r2_1_outage_after_fresh_link`` also counted a far end whose lanes were still in the
   handshake when the reset end sent its first frame, so its hits include ordinary
-  link-ups. The present form counts only lanes that go down after being up.
+  link-ups. The present form counts only lanes that go down after being up, measured below.
 
 We ran ``small.list`` and ``large.list`` again on coverage binaries of the present sources
 (``make -k test-top test-large`` with ``TEST_JOBS=6``, testbenches built with
