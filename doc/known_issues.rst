@@ -56,8 +56,9 @@ are in the README and in :doc:`verification`.
   ``/*verilator no_inline_task*/`` on the test groups, is the next step and has not been
   tried. The coverage point table, one function of 14,460 calls, took 7 minutes (large
   build) and over 12 minutes (small build) of CPU at ``-O1``. Run-once code now compiles
-  at ``-O0``, which took that table to 20 s, but no full build of the top-level testbenches
-  with the new options had finished when this was written. The top-level testbench of the
+  at ``-O0``, which took that table to 20 s and the whole small top-level testbench to
+  1,218 s of CPU. The large one has not been built with these options. The top-level
+  testbench of the
   small build also takes about 224 s of CPU to verilate against 70 s for the large build,
   for a reason not yet found.
 - ``make mutants-ci`` has not run in full with the present runner. Only m03 (shown
@@ -100,9 +101,13 @@ Not yet tested
   two stripe errors in one cycle give one STRIPE_ERR step, finds the cycle of the two
   stalls from the internal ``stall`` vector of ``sdl_mlane_rx``. STRIPE_ERR itself is not
   read in that case, and no top-level test places two stripe errors in one cycle.
-- ``make coverage`` is part of CI. Its one full measurement by hand (lines 99.2 %,
-  branches 98.9 % of ``rtl/``) came before the ppm, management and mutant-row tests were
-  added. The figures of the CI run are in :doc:`verification`.
+- ``make coverage`` is part of CI and fails on the cover point
+  ``r2_1_outage_after_fresh_link``, which no test of either top-level list hits in its
+  present form (all lanes of the far end going down after a core reset and a first frame
+  from the reset end, before the far end sends one). A test for that case is needed, so
+  CI fails at ``make coverage`` until it is added. The top-level lists alone give 99.3 %
+  of lines and 98.6 % of branches of ``rtl/``. ``make coverage`` itself, with the unit
+  testbenches, has not run end to end.
 - Lines and branches reachable but never reached (``make coverage``): the initialization
   timer of ``sdl_lane_fsm`` at its maximum, deskew FIFO overflow and the group timer limit
   of ``sdl_mlane_rx`` (skew beyond 8 words), a CC column due while an ALIGN column holds it

@@ -1928,13 +1928,24 @@ their figures do not stand for them:
 - ``lost_nack`` was then taken as a NACK whose polarity the far stream had not taken a
   cable delay plus 400 cycles later. The NACK that ``sdl_rrx`` repeats at the next END
   restores the episode well inside that time, which is why we take it that the bin never
-  fired. It now follows an aimed flip on a NACK and has not been measured.
+  fired. It now follows an aimed flip on a NACK, measured below.
 - ``r2_4_lane_rejoin`` also required the monitor to have seen link words on every lane,
   which a rejoining lane has not yet sent at its ALIGN column, so it never fired either.
-  It has not been measured in its present form.
+  Its present form is measured below.
 - ``r2_1_outage_after_fresh_link`` also counted a far end whose lanes were still in the
   handshake when the reset end sent its first frame, so its hits include ordinary
-  link-ups. The present form counts only lanes that go down after being up.
+  link-ups. The present form counts only lanes that go down after being up, measured below.
+
+We ran ``small.list`` and ``large.list`` again on coverage binaries of the present sources
+(``make -k test-top test-large`` with ``TEST_JOBS=6``, testbenches built with
+``--output-groups 8`` and ``-CFLAGS -O1``): 57 and 98 passed, and ``frame_counts`` failed
+as listed. The top-level suites alone give 99.3 % of lines and 98.6 % of branches of
+``rtl/``. The three bins measured in their present form for the first time:
+
+- ``lost_nack``: 5 hits in each build;
+- ``r2_4_lane_rejoin``: 718 hits in the large build, none in the small one (one lane);
+- ``r2_1_outage_after_fresh_link``: no hit in either build, so ``make coverage`` fails on
+  it until a test reaches the case.
 
 These lines and branches are reachable and were not reached. Each needs a new test:
 
@@ -2306,9 +2317,10 @@ tasks apart (``/*verilator no_inline_task*/``) is the next step and has not been
 The coverage point table is the second cost. It is code that runs once, so the testbench
 builds now compile such code at ``-O0`` and the rest at ``-O1`` (``OPT_SLOW`` and
 ``OPT_FAST`` of Verilator's makefile), where ``-CFLAGS -O1`` used to compile all of it at
-``-O1``. We measured this on that one compile unit and checked that the MAC unit
-testbench builds and passes with the new options. A full build of the top-level
-testbenches with them was started but had not finished when these notes were written.
+``-O1``. With these options the small top-level testbench built in 1,228 s wall and
+1,218 s CPU (``make JOBS=2`` on ``taskset -c 6,7``) and passed ``bringup``, and the MAC unit
+testbench built and passed ``basic``. The large top-level testbench has not been built with
+them.
 The testbench in the small build also takes three times as long to verilate as in the
 large one, although the small design alone verilates in less than half the time of the
 large one. We have not found which pass causes this.
