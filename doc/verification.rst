@@ -1094,12 +1094,13 @@ to s - 64.
      - s - 19 to s - 8
      - s - 23 to s - 8
 
-The words ahead bound the decision only when the pipeline is full. The small build's
-pipeline is full whenever the frame builder keeps up, so the deciding state lies at or
-next to the early end there. In the large build the pipeline is nearly empty with four
-lanes, so the decision lies near the late end and the early end leaves about five cycles
-of slack. With fewer lanes in the mask the words ahead take longer to leave and the
-window widens with them.
+The words ahead place the decision exactly only when the pipeline is full. By the
+figures of :doc:`rtx` the small build's output stage fills to two words whenever the frame
+builder keeps up, so we expect its decisions at or next to the early end of the window.
+In the large build with four lanes the output stage holds one beat and the gearbox queue
+at most two words, so decisions lie near the late end and the early end leaves about five
+cycles of slack. With fewer lanes in the mask the words ahead take longer to leave and the
+window widens with them. The model prints the mean and widest window of each test.
 
 The bandwidth counters lag their END by the MAC's two update stages, so a frame whose END
 is decoded at s - 8 or earlier is counted and one decoded after s - 2 is not. Frames in
@@ -1156,6 +1157,29 @@ below makes a bound weaker or skips a frame, and none of them looks inside the c
   of VCs at one priority level is therefore not checked until the next core reset of the
   end, and only priority levels decide.
 - Checks pause for 192 cycles after every reset.
+
+Late arbiter
+~~~~~~~~~~~~
+
+The window is meant to fail an arbiter that decides late. The deliberate test bug below is
+applied to a copy of ``rtl/`` and the testbench is built from that copy. It is never a
+switch in the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Fault
+     - Test
+     - Result
+   * - ``sdl_mac``
+     - stage A registers ``eligible_next & eligible_late2`` and ``key_late2``, where the
+       two ``late`` registers delay ``eligible_next`` and ``key_next`` by one and two
+       cycles. A VC that becomes eligible, and every change of priority or bandwidth
+       counter, reaches the grant two cycles late. A VC that stops being eligible is
+       still dropped at once, so no grant exceeds credit or words.
+     - ``qos_priority`` 41, small build
+     - not run yet, the build of the copy did not finish in time
 
 Tests
 ~~~~~
