@@ -44,7 +44,8 @@ Not yet tested
   four lanes, because its window is bounded by the transmit pipeline's capacity and that
   pipeline is nearly empty there. After a peer reset it checks priority levels only.
   The tightened check has not yet been run against the deliberately late arbiter of the
-  verification plan, so it is not yet shown to fail one.
+  verification plan, so it is not yet shown to fail one, and it has not been run on the
+  large build's test list.
 - The ``sdl_mac`` unit testbench's cycle model was written with the RTL at hand, so it is
   not an independent model in the sense of the verification plan. The top-level arbiter
   model is independent.
