@@ -1193,7 +1193,7 @@ on the cable, which gives the receiving end credit that the far wire monitor nev
 Each test prints the frames checked and skipped by each end's model.
 
 With the tightened window, ``dv/tests/cases/small.list`` passed on the small build in 63
-of its 64 tests, and the two models checked 34,290 frames in them without a fault. The one
+of its 64 tests, and the two models checked 34,292 frames in them without a fault. The one
 failure was ``credit_violation``, run from a binary built before the check was switched off
 there, and both of its faults were frames on the forged credit. The large build's list has
 not been run with the tightened window.
