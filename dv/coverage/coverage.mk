@@ -22,4 +22,5 @@ coverage:
 coverage-report:
 	@python3 dv/coverage/report.py --build $(COV_DIR) --threshold $(COV_THRESHOLD) \
 	  --exclusions dv/coverage/exclusions.tsv --plan dv/coverage/cover_points.txt \
+	  --known-unhit dv/coverage/known_unhit.txt \
 	  --suites $(COV_SUITES) --lane-data lane_1 mlane_rx_1

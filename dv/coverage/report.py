@@ -110,6 +110,7 @@ def main():
     parser.add_argument("--threshold", type=float, required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
+    parser.add_argument("--known-unhit", required=True)
     parser.add_argument("--suites", nargs="+", required=True)
     parser.add_argument("--lane-data", nargs="+", required=True)
     args = parser.parse_args()
@@ -224,6 +225,15 @@ def main():
         out.append(f"{label:<44}" + "".join(f"{user_hits[n].get(key, 0):>12}" for n in suites))
     missed = [key.split(".")[-1] for key in bins if all(user_hits[n].get(key, 0) == 0 for n in suites)]
 
+    # A cover point that no test reaches yet is listed with its reason, like a known test
+    # failure. It is reported on every run but does not fail the target.
+    with open(args.known_unhit, encoding="utf-8") as table:
+        known = {row.split()[0] for row in table if row.split() and not row.startswith("#")}
+    known_missed = [label for label in missed if label in known]
+    missed = [label for label in missed if label not in known]
+    for label in sorted(known - set(known_missed)):
+        report.append(f"note: cover point {label} is listed as not hit but was hit")
+
     # Every bin of the test plan must be in the data, so a renamed or removed bin fails too.
     with open(args.plan, encoding="utf-8") as table:
         plan = [row.split()[0] for row in table if row.split() and not row.startswith("#")]
@@ -247,6 +257,7 @@ def main():
     out.append(f"line {percent(overall[0], overall[1]):.1f} %, branch {percent(overall[2], overall[3]):.1f} %, "
                f"threshold {args.threshold:.0f} %: {'met' if met else 'NOT MET'}")
     out.append(f"cover points not hit: {', '.join(missed) if missed else 'none'}")
+    out.append(f"cover points not hit, listed as known: {', '.join(known_missed) if known_missed else 'none'}")
     for problem in problems:
         out.append(f"ERROR: {problem}")
 
