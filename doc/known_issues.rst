@@ -75,12 +75,10 @@ Not yet tested
 --------------
 
 - Lane skew above 8 words.
-- The per-frame arbiter check leaves about five cycles of slack in the large build with
-  four lanes, because its window is bounded by the transmit pipeline's capacity and that
-  pipeline is nearly empty there. After a peer reset it checks priority levels only.
-  The tightened check has not yet been run against the deliberately late arbiter of the
-  verification plan, so it is not yet shown to fail one, and it has not been run on the
-  large build's test list.
+- The arbiter model handles no reset, retry or lane loss, so the per-frame arbiter check
+  runs only in error-free tests. It accepts a decision from anywhere in its window, so an
+  arbiter late by up to about 10 cycles passes, and lateness is caught only at slot
+  boundaries.
 - The ``sdl_mac`` unit testbench's cycle model was written with the RTL at hand, so it is
   not an independent model in the sense of the verification plan. The top-level arbiter
   model is independent.

@@ -420,6 +420,7 @@ Not yet covered
 ~~~~~~~~~~~~~~~
 
 - Multi-lane: skew above 8 words.
+- The arbiter model checks error-free tests only (see `Scheduler model and tests`_).
 - The reset port checks sample at clock edges only, from the third edge after power-up,
   because a register with an asynchronous reset takes its reset value only at the first
   clock edge when the reset is low from time zero.
@@ -1103,9 +1104,9 @@ Scheduler model and tests
 Each end has an arbiter model (``dv/tb/sdl_tb_arbiter_model.sv``) beside the top-level
 testbench. It sees only what is visible outside the codec: the end's own transmit words
 from the lane monitors, the beats accepted on its AXI4-Stream slave ports, ``slot_tick``,
-the credit that the far wire monitor has decoded from the far end's new FCTs, and every
-APB write that completes on the end's own register port (taken at the end of its access
-phase, with ``PSTRB``). From these it keeps, per VC:
+the credit that the far wire monitor has decoded from the far end's new FCTs, and the
+QoS and slot registers as the test writes them (``qos_write`` passes every APB write of a
+QoS test to the model as well). From these it keeps, per VC:
 
 - the words accepted on the port (DP words per beat, floor(n/4) + 1 words for a ``tlast``
   beat of n bytes) and the payload words of every new data frame, whose difference is the
@@ -1121,41 +1122,35 @@ phase, with ``PSTRB``). From these it keeps, per VC:
 A new data frame is an SDF that carries the next D number. Resends are not arbitrated and
 are not checked.
 
-The data available at a state cycle t counts the beats accepted up to t - 1, because
-``txb_words_ready`` counts a beat from the cycle after it is accepted (see :doc:`vcb`).
-
 Decision window
 ~~~~~~~~~~~~~~~
 
-The model decodes a word three cycles after its first half is on the PHY, so the decision
-time of :doc:`mac` places the state that chose a frame as follows. For an SDF decoded in
-cycle s, with the word of ``sdl_rtx`` NL + 4 x DP words ahead of it decoded in cycle d,
-the state cycle lies from d - 8 to s - 9. We add one cycle of margin on the late side,
-giving the window d - 8 to s - 8. The early side has no margin, because it follows from
-the sizes of the transmit pipeline alone, and it is the side on which an arbiter that
-decides late shows. Until NL + 4 x DP words have been seen since reset the window opens
-to s - 64.
+The model decodes a word three cycles after its first half is on the PHY. The MAC grant
+follows the state of two cycles before the SDF is loaded, and a loaded word reaches the
+PHY after the figures of :doc:`rtx`, :doc:`mlane` and :doc:`lane`. The state that chose a
+frame decoded in cycle s therefore lies in this window:
 
 .. list-table::
    :header-rows: 1
 
-   * - Window for the state cycle
+   * - Segment
      - Large build
      - Small build
-   * - every lane carrying data words
-     - s - 14 to s - 8
-     - s - 18 to s - 8
-   * - the former fixed window, from the pipeline figures without the words ahead
+   * - grant state to SDF loaded
+     - 2
+     - 2
+   * - loaded to the lanes (output register, strobe phase)
+     - 2 to 3
+     - 2 to 3
+   * - words loaded ahead (output stage, gearbox queue, a CC or ALIGN column)
+     - 0 to 8
+     - 0 to 12
+   * - lanes to PHY, PHY to model
+     - 5
+     - 5
+   * - window for the state cycle, with one cycle of margin each side
      - s - 19 to s - 8
      - s - 23 to s - 8
-
-The words ahead place the decision exactly only when the pipeline is full. By the
-figures of :doc:`rtx` the small build's output stage fills to two words whenever the frame
-builder keeps up, so we expect its decisions at or next to the early end of the window.
-In the large build with four lanes the output stage holds one beat and the gearbox queue
-at most two words, so decisions lie near the late end and the early end leaves about five
-cycles of slack. With fewer lanes in the mask the words ahead take longer to leave and the
-window widens with them. The model prints the mean and widest window of each test.
 
 The bandwidth counters lag their END by the MAC's two update stages, so a frame whose END
 is decoded at s - 8 or earlier is counted and one decoded after s - 2 is not. Frames in
@@ -1174,84 +1169,16 @@ to that tolerance), and possibly when it allows it in any of those cycles.
 A frame passes when, for some cycle of the window and one of the counter choices, its VC was
 possibly eligible and no VC that was surely eligible came before it by priority, then
 larger bandwidth counter, then lower VC number. Otherwise the model reports the frame with
-the states of both ends of the window, and says whether the former fixed window would have
-accepted it. The model also counts the frames that pass at the earliest cycle of their
-window alone. Checks pause for 104 cycles after every register write except one to
+the state of the middle of the window. The model also counts the frames that pass at the
+middle cycle alone. Checks pause for 40 cycles after every register write except one to
 SLOT_PERIOD, which moves only later boundaries.
-
-Errors, resets and lane loss
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The model follows retry episodes, resets and lane loss from the same ports. Every rule
-below makes a bound weaker or skips a frame, and none of them looks inside the codec.
-
-- Resent frames carry D numbers that the model has already seen, so they are not new data
-  frames. An abort (an ALIGN column with ``abort_frame`` set on the end's own wire, after a
-  NACK or a mask change) can drop frames whose END was loaded but never reached the lanes.
-  Those are sent again ahead of any new decision, with numbers the model has not seen, and
-  they fit in the transmit pipeline. New frames after an abort are therefore counted but
-  not checked until NL + 4 x DP + 2 of their words have passed.
-- A NACK on the end's own wire means that frames from the far end after the rejected one
-  arrive only with the far end's resend. For twice the cable delay plus 2,048 cycles after
-  each such NACK, the lower bound on credit stays at the FCTs decoded on the far wire 40
-  cycles plus the cable delay before the NACK.
-- A core reset of the end restarts the model: words accepted, registers, bandwidth
-  counters, slot and sequence numbers.
-- A reset of the data link layer without a core reset of this end (a peer reset) is taken
-  at the first start word numbered 0 with polarity 0, or an idle frame naming 127 for both
-  spaces, after every lane of the end has stopped carrying link words, while the end's
-  wire monitor expects a restart. The TX VC buffers go back to their commit point and drop
-  the rest of a packet cut there (see :doc:`vcb`). Frames whose END was loaded but never
-  sent were committed, so the model knows the commit point only to within NL + 4 x DP
-  words. The two bounds on the data available follow both ends of that range, and each
-  waits for the packet end that it needs.
-- The far end's credit starts again at the far wire monitor's restart, and until that
-  restart the credit counts as unknown.
-- The bandwidth counters keep their value across a peer reset and include the frames that
-  were committed but never sent, which the model cannot see. After a peer reset the order
-  of VCs at one priority level is therefore not checked until the next core reset of the
-  end, and only priority levels decide.
-- Checks pause for 192 cycles after every reset.
-
-Late arbiter
-~~~~~~~~~~~~
-
-The window is meant to fail an arbiter that decides late. The deliberate test bug below is
-applied to a copy of ``rtl/`` and the testbench is built from that copy. It is never a
-switch in the product.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Fault
-     - Test
-     - Result
-   * - ``sdl_mac``
-     - stage A registers ``eligible_next & eligible_late2`` and ``key_late2``, where the
-       two ``late`` registers delay ``eligible_next`` and ``key_next`` by one and two
-       cycles. A VC that becomes eligible, and every change of priority or bandwidth
-       counter, reaches the grant two cycles late. A VC that stops being eligible is
-       still dropped at once, so no grant exceeds credit or words.
-     - ``qos_priority`` 41, small build
-     - not run yet, the build of the copy did not finish in time
 
 Tests
 ~~~~~
 
-All of them run in the large build (``make test-large``). The credit check on the wire,
-the scoreboard and the monitors stay on as in every other test.
-
-The arbiter check of both ends is on in every top-level test of both builds, with traffic,
-retry episodes, resets and lane loss, except ``credit_violation``. That test forges an FCT
-on the cable, which gives the receiving end credit that the far wire monitor never sees.
-Each test prints the frames checked and skipped by each end's model.
-
-With the tightened window, ``dv/tests/cases/small.list`` passed on the small build in 63
-of its 64 tests, and the two models checked 34,292 frames in them without a fault. The one
-failure was ``credit_violation``, run from a binary built before the check was switched off
-there, and both of its faults were frames on the forged credit. The large build's list has
-not been run with the tightened window.
+All of them run in the large build (``make test-large``) with the arbiter check of both
+ends on. The credit check on the wire, the scoreboard and the monitors stay on as in every
+other test.
 
 .. list-table::
    :header-rows: 1
@@ -1352,10 +1279,9 @@ Results
 Limits of the check
 ~~~~~~~~~~~~~~~~~~~
 
-- A frame may come from the state of any cycle of its window. In the small build the
-  window ends where a full pipeline places the decision. In the large build with four
-  lanes it leaves about five cycles of slack, so an arbiter that decides that much late
-  passes the per-frame check there.
+- A frame may come from the state of any cycle of its window, so an arbiter that decides
+  up to about ten cycles late still passes the per-frame check. Lateness at a slot
+  boundary is caught by the slot start limit only.
 - Near a slot boundary the mask counts as uncertain for one cycle each side (three with
   the internal timer), and a VC whose frame may have been cut counts as possibly eligible
   only, because its refund timing is not visible outside.
@@ -1365,8 +1291,8 @@ Limits of the check
   a time, so a larger pile-up cannot be forced from the ports.
 - The share is judged in payload words. With saturated VCs every frame carries 64 words,
   so the frame counts give the same shares.
-- Around retry episodes, resets and lane loss the check is weaker or skips frames, by the
-  rules above. After a peer reset only priority levels are checked.
+- The model knows nothing of resets, retries or lane loss. It is switched on only in the
+  tests of this section, which have none.
 
 Formal proofs
 -------------
