@@ -48,13 +48,14 @@ The test command, which `.ci/run` calls with `N` set to the number of cores (`np
 | `make elab` | Yosys reads both builds and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make tbs` | builds the eight testbench binaries, each once and with line and user coverage (run it with `-jN`) |
 | `make test` | the unit testbenches of `sdl_lane`, the multi-lane receiver, the data link layer (`sdl_rtx` and `sdl_rrx` back to back) and `sdl_mac`, and the top-level tests of two codecs back to back, each in the small and the large build where it applies; every test leaves its coverage data in `build/coverage/data` |
-| `make coverage` | `make test`, then a report of `rtl/` per unit and file that fails under 90 % of lines or branches, on a cover point of the test plan that was not hit, or on missing or unreadable data |
+| `make coverage` | `make test`, then a report of `rtl/` per unit and file that fails under 90 % of lines or branches, on a cover point of the test plan that was not hit (unless `dv/coverage/known_unhit.txt` lists it with its reason), or on missing or unreadable data |
 | `make regress` | every seed of the random tests that `make test` runs with fewer seeds (`dv/tests/cases/regress_small.list` and `regress_large.list`, not part of CI) |
 | `make synth-ram-check` | the RAM wrappers as synthesis maps them, on models of the memory macros |
 | `make formal` | SymbiYosys proofs of the deskew FIFO, the elastic buffer (one clock and two free clocks) and the MAC credit rule, bounded proofs at 3-bit numbers of the resend stream of `sdl_rtx` (12 cycles) and of delivery and NACK time in `sdl_rrx` (15 cycles), and their simulation twins in Verilator |
 | `make mutants-ci` | the mutants of every unit from `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of `rtl/` against its test (`make mutants` runs the same rows). Rows whose equivalence proof runs outside CI are only listed, and `bash dv/mutants/prove_mgmt.sh m29 m30` proves them |
 | `make synth`, `make synth-units`, `make synth-sdc-check` | synthesis and timing for ASAP7, cells per unit, and the one SDC loaded on every unit (not part of CI) |
 | `make pnr`, `make pnr-all` | one unit (`PNR_BLOCK`, `sdl_lane` by default), or every unit of the layout plan with one table, through the stock layout flow to routed nets, with setup and hold at both corners (not part of CI) |
+| `make gls` | the `make synth` netlist of each build: the check from X in Icarus that every control output is known after reset, and the top-level test `traffic_short` on the netlist (not part of CI) |
 | `make model` | the Murphi models of the retry protocol (needs the `rumur` package, not part of CI) |
 
 Tools used: Verilator 5.052 (with ccache for the mutant builds), slang, Yosys with the slang front end, eqy, SymbiYosys with Yices, Python 3, the
