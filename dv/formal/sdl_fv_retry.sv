@@ -93,7 +93,7 @@ module sdl_fv_retry
   logic                           txb_rollback_valid;
   logic            [    VC_W-1:0] txb_rollback_vc;
   logic                           fct_take;
-  logic            [         0:0] main_resend_end;
+  logic            [         0:0] main_frame_end;
   logic                           align_pending;
   logic                           full_cond;
   logic                           bcast_nest_ok;
@@ -101,7 +101,7 @@ module sdl_fv_retry
   sdl_rtx_ev_t                    ev;
 
   assign unused_outputs = ^{refund, frame_done, retry_free_words, txb_vc, txb_take, txb_commit,
-      txb_rollback_valid, txb_rollback_vc, fct_take, main_resend_end, align_pending, full_cond,
+      txb_rollback_valid, txb_rollback_vc, fct_take, align_pending, full_cond,
       bcast_nest_ok, episode, ev};
 
   // NEIGHBOURS
@@ -128,6 +128,21 @@ module sdl_fv_retry
   assign txb_words[0] = '{k: '0, data: 32'(word_data)};
   assign load = load_request && !abort && !dll_reset;
   assign main_count = 2'(load && word_request && main_valid[0]);
+
+  // A marked END taken into the beat is placed on the lanes one cycle later, unless a mask
+  // change or a DLL reset drops it first.
+  logic [EV_COUNT_W-1:0] frame_end_sent;
+  logic                  end_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_taken_q <= 1'b0;
+    end else begin
+      end_taken_q <= main_count != '0 && main_frame_end[0] && !mask_change && !dll_reset;
+    end
+  end
+
+  assign frame_end_sent = EV_COUNT_W'(end_taken_q && !mask_change && !dll_reset);
 
   sdl_rtx_frame #(
       .CFG(CFG)
@@ -156,7 +171,7 @@ module sdl_fv_retry
       .nack_pol          (nack_pol),
       .main_words        (main_words),
       .main_valid        (main_valid),
-      .main_resend_end   (main_resend_end),
+      .main_frame_end    (main_frame_end),
       .align_pending     (align_pending),
       .full_cond         (full_cond),
       .bcast_nest_ok     (bcast_nest_ok),
@@ -185,7 +200,7 @@ module sdl_fv_retry
       .b_busy            (b_busy),
       .b_wait_full       (1'b0),
       .b_outstanding     (seq_t'(0)),
-      .resend_end_sent   ('0),
+      .frame_end_sent    (frame_end_sent),
       .ev                (ev)
   );
 
