@@ -43,27 +43,20 @@ are in the README and in :doc:`verification`.
   stopped by the kernel for lack of memory. The large build's netlist was not checked, and neither
   were its units, because ``make synth-large`` could not finish on that machine in the
   time available.
-- CI (``.ci/run``) took 45 minutes on 8 cores, with a synthesis run beside it, before the
-  testbenches were built once with coverage. Its time on two cores is not measured. The
-  run on a clean clone on two cores failed in ``make tbs`` after about 25 minutes, when
-  the kernel ran out of memory on the shared machine and killed a compile, and the figures
-  of single steps in :doc:`verification` point to more than the 60 minutes allowed there.
-  The largest cost is the C++ compile of the two top-level testbenches, and most of it is
-  one function. Verilator inlines every test task that ``run_test`` can call into the one
-  ``initial`` block of ``sdl_tb_top``, which becomes a single coroutine of 175,519 lines
-  of C++ (``_eval_initial__TOP__Vtiming__4__6``). More compile units
-  (``--output-groups``) do not split it. Keeping the test tasks apart, for example with
-  ``/*verilator no_inline_task*/`` on the test groups, is the next step and has not been
-  tried. The coverage point table, one function of 14,460 calls, took 7 minutes (large
-  build) and over 12 minutes (small build) of CPU at ``-O1``. Run-once code now compiles
-  at ``-O0``, which took that table to 20 s and the whole small top-level testbench to
-  1,218 s of CPU. The large one has not been built with these options. The top-level
-  testbench of the
-  small build also takes about 224 s of CPU to verilate against 70 s for the large build,
-  for a reason not yet found.
-- ``make mutants-ci`` has not run in full with the present runner. Only m03 (shown
-  equivalent by eqy before any build) and m07 (killed on ``mlane_rx``) ran through it, and
-  that run compiled at ``-O1``. The gain of compiling the copies at ``-O0`` is not measured.
+- ``.ci/run`` has not been measured on two cores, so the 60-minute limit there is not
+  shown, and the half-hour aim is missed on eight. On eight cores of an otherwise idle
+  machine, with a ``make mutants-ci`` of four jobs running beside it for the first half,
+  its steps took: ``make lint elab`` 27 s, ``make -j8 tbs`` 980 s, ``make coverage`` 765
+  s, ``make synth-ram-check`` 8 s. ``make formal`` (145 s) and ``make mutants-ci`` (864 s
+  with four jobs) were run on their own, because the harness fix that ``make formal``
+  needed came after that run had started (see :doc:`verification`). The largest cost is
+  the C++ compile of the two top-level testbenches, and most of it is one function.
+  Verilator inlines every test task that ``run_test`` can call into the one ``initial``
+  block of ``sdl_tb_top``, which becomes a single coroutine of 175,519 lines of C++. More
+  compile units (``--output-groups``) do not split it. Keeping the test tasks apart, for
+  example with ``/*verilator no_inline_task*/`` on the test groups, is the next step and
+  has not been tried. The top-level testbench of the small build also takes about 224 s
+  of CPU to verilate against 70 s for the large build, for a reason not yet found.
 - ``lane_ppm`` in the large build takes about 83 s, over the 60 s aim for one test,
   because two CC words per cable at 80 ppm need 87,500 cycles of traffic.
 - The VC buffers are 55% of the standard cells of the large build. A smaller store (commit
@@ -78,7 +71,15 @@ Not yet tested
 - The arbiter model handles no reset, retry or lane loss, so the per-frame arbiter check
   runs only in error-free tests. It accepts a decision from anywhere in its window, so an
   arbiter late by up to about 10 cycles passes, and lateness is caught only at slot
-  boundaries.
+  boundaries. A version of the model that follows retry episodes, resets and lane loss and
+  takes a window of s-14 to s-8 cycles before the SDF in the large build (s-18 to s-8 in
+  the small one) passed 63 of the 64 tests of the small build's list, the other being
+  ``credit_violation``, whose forged credit it cannot see. In the large build it rejected a frame in
+  eight of the first 102 runs of the list (``interrupts``, ``reset_access``,
+  ``reset_lanes``, ``retry_control_words``, ``retry_full_reconnect``, ``rx_reset``,
+  ``traffic_mixed`` and ``frame_counts`` seed 67), each a frame whose VC was not the
+  model's choice anywhere in its window. Whether the window or the RTL is wrong has not been
+  traced, so that version is not part of the testbench.
 - The ``sdl_mac`` unit testbench's cycle model was written with the RTL at hand, so it is
   not an independent model in the sense of the verification plan. The top-level arbiter
   model is independent.
@@ -88,15 +89,6 @@ Not yet tested
 - The same-cycle register rules are tested with loss-of-signal events only
   (``same_cycle``). The BW_LIMIT rule is stated at the internal ``frame_done`` input,
   which the ports do not show to the cycle, so it is not tested.
-- ``frame_counts`` (large build, seeds 63 to 67) checks FRAMES_OK and FRAMES_RESENT exactly
-  against the wire. FRAMES_RESENT is now counted from the D numbers of the END words that
-  reach the lanes, as :doc:`registers` defines it, but the large testbench with this RTL
-  had not finished building when the work stopped, so none of the five seeds has run on it
-  and all five stand in the known-failure list of the large build. On the RTL before, seed
-  63 read 207 against 197, and the cause found by reasoning (a frame whose first END was
-  dropped at a mask change was counted when its copy ended) was not traced frame by frame
-  in simulation. The exact FRAMES_RESENT check of ``counters`` and the second phase of
-  ``credit_violation`` (packets spread over several frames) have not run either.
 - The two-lane stall case of the ``sdl_mlane`` receive unit testbench, which shows that
   two stripe errors in one cycle give one STRIPE_ERR step, finds the cycle of the two
   stalls from the internal ``stall`` vector of ``sdl_mlane_rx``. STRIPE_ERR itself is not
@@ -146,13 +138,6 @@ Not yet tested
   which runs outside CI. Their proofs ran on ``sdl_mgmt`` before the register block's copy
   of the slot table was removed and the read data register was made to clear after each
   transfer, and have not been run since.
-- ``make mutants-ci`` has not been run with ``sdl_mgmt`` in its unit list. The machine was
-  too loaded for the runner's base build, so m28 was applied, built and run by hand in the
-  runner's way, and m34 has not been run at all (see :doc:`verification`, "Rows of
-  sdl_mgmt").
-- The large top-level list has not been run since the slot table read port and the read
-  data rule went in. Lint, elaboration, the ``sdl_mac`` unit tests and the MAC proofs pass
-  in both builds.
 
 Weaknesses found by reasoning or by unit harnesses
 --------------------------------------------------

@@ -906,8 +906,12 @@ from that copy. The table gives the fault and the first error that the test repo
      - FAIL with 1 error: ``end b: LANE_LOS(0) cleared in the cycle of its event is 0,
        expected 1 to 1 (the event is kept)``
 
-``frame_counts`` runs seeds 63 to 67 in the large list. None of them has run on the RTL
-that counts FRAMES_RESENT from the lanes, so all five are also in its known-failure list.
+``frame_counts`` runs seeds 63 to 67 in the large list. All five passed in the last
+``make coverage`` run of CI on the RTL that counts FRAMES_RESENT from the END words placed
+on the lanes, and they have left the known-failure list. On the RTL before, seed 63 read
+207 against 197. The excess was not traced frame by frame in simulation. The cause found
+by reasoning, a frame whose first END was dropped at a mask change and was counted when
+its copy ended, is the case that the new count removes.
 
 We read the same-cycle rules of :doc:`registers` as follows, where the documents leave
 room:
@@ -2267,6 +2271,19 @@ CI took 14 s each in the small build and 26 to 29 s each in the large one.
 
 Measured time
 ~~~~~~~~~~~~~
+
+The last whole run on a clean clone with an empty home folder used all eight cores of an
+otherwise idle machine, with ``make mutants-ci`` (``MUTANT_JOBS=4``) running beside it for
+its first half. Its steps took 27 s (``make lint elab``), 980 s (``make -j8 tbs``), 765 s
+(``make coverage``: every list passed, 99.5 % of lines and 99.1 % of branches of
+``rtl/``, every cover point of the plan hit except the one listed in
+``dv/coverage/known_unhit.txt``) and 8 s (``make synth-ram-check``). ``make formal`` then
+failed, because the retry proof harness still named two ports of ``sdl_rtx_frame`` that
+had been renamed. The harness was fixed and, on that commit, ``make formal`` passed in 145
+s and ``make mutants-ci`` in 864 s (28 rows run, 26 killed or shown equivalent, the two
+waived rows surviving as listed, m29 and m30 listed with their proof outside CI). The
+harness fix changes no file that the other steps read. The whole of ``.ci/run`` has not
+been run again on the final commit, and it has not been timed on two cores.
 
 The target is the requirements' half hour, and a run must stay under 60 minutes on two
 cores. We have no figure for the whole of ``.ci/run`` on two cores yet. The run on a clean

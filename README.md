@@ -63,18 +63,18 @@ OpenROAD flow scripts for `make synth`, and rumur for `make model`.
 
 ## Measured results
 
-The targets are the requirements' figures, measured in the large build by `make test-large`.
+The targets are the requirements' figures, measured in the large build by `make test-large` (run inside `make coverage` in CI, on the present RTL).
 
 | Figure | Measured | Target | Test |
 |---|---|---|---|
-| Latency, last byte accepted to first byte out, idle link, zero-length cable | 31.3 cycles | at most 48 | `latency` |
+| Latency, last byte accepted to first byte out, idle link, zero-length cable | 32.3 cycles | at most 48 | `latency` |
 | Retry, corrupted frame fully delivered after its END at the far `sdl_rrx`, 100 m cable | 439 cycles worst | 454 (round trip 357 + 33 + 64) | `retry_target` |
 | Broadcast, port acceptance to SBF at the PHY, normal traffic and during a retry | 13 and 20 cycles | 49 | `bc_latency` |
 | Broadcast, port offered every cycle so the B window fills | 14 cycles | 49 | `bc_latency_window` |
 | Share of each VC against its reservation, 10,000 frames, one priority | 0.16 % worst | 2 % | `qos_share`, `qos_share_100m` |
-| Slot start, slot boundary to SDF at the PHY, boundary inside a maximum frame | 13 cycles (`slot_tick`), 16 (timer) | 49 | `qos_slot_tick`, `qos_slot_timer` |
+| Slot start, slot boundary to SDF at the PHY, boundary inside a maximum frame | 14 cycles (`slot_tick`), 17 (timer) | 49 | `qos_slot_tick`, `qos_slot_timer` |
 | Payload throughput, four lanes, all VCs saturated, each direction | 18.1 Gb/s | | `throughput` |
-| One VC alone over the 100 m cable (credit-bound) | 13.0 Gb/s | | `throughput_100m` |
+| One VC alone over the 100 m cable (credit-bound) | 13.2 Gb/s | | `throughput_100m` |
 
 | Figure | Large build | Small build | Measured by |
 |---|---|---|---|
