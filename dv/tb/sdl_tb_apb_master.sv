@@ -55,40 +55,74 @@ module sdl_tb_apb_master #(
     end
   end
 
+  // TRANSFERS
+  // One process drives every transfer, and access() hands it the request and waits in the
+  // same time step. Verilator keeps a set flag for each nonblocking assignment of each
+  // inlined copy of a task and tests all of them in every evaluation, which took over 40 %
+  // of the top-level run time while every call site drove req itself.
+  bit job_pending = 0;
+  bit job_write;
+  logic [11:0] job_address;
+  logic [31:0] job_wdata;
+  logic [3:0] job_strobe;
+  logic [31:0] job_rdata;
+  bit job_expect_error;
+
   // The setup phase is driven at the next clock edge, so a caller that starts an access
   // right after an edge gets its setup phase sampled at the following one.
+  initial
+    forever begin
+      int unsigned waited;
+      wait (job_pending);
+      waited = 0;
+      req.psel <= 1'b1;
+      req.penable <= 1'b0;
+      req.pwrite <= job_write;
+      req.paddr <= job_address;
+      req.pwdata <= job_write ? job_wdata : '0;
+      req.pstrb <= job_write ? job_strobe : 4'h0;
+      req.pprot <= pprot;
+      @(posedge clk);
+      req.penable <= 1'b1;
+      forever begin
+        @(posedge clk);
+        if (rsp.pready === 1'b1) break;
+        if (++waited == TIMEOUT_CYCLES) begin
+          tb_error($sformatf("%s: no pready for %0d cycles at %03x", NAME, waited, job_address));
+          break;
+        end
+      end
+      job_rdata = rsp.prdata;
+      last_wait_cycles = waited;
+      last_rdata = job_rdata;
+      if (rsp.pslverr !== job_expect_error) begin
+        tb_error($sformatf(
+                 "%s: pslverr %b at %03x, expected %b",
+                 NAME,
+                 rsp.pslverr,
+                 job_address,
+                 job_expect_error
+                 ));
+      end
+      if (!job_write && $isunknown(job_rdata))
+        tb_error($sformatf("%s: unknown read data at %03x", NAME, job_address));
+      req.psel <= 1'b0;
+      req.penable <= 1'b0;
+      job_pending = 0;
+    end
+
   task automatic access (input bit write, input logic [11:0] address, input logic [31:0] wdata,
                          input logic [3:0] strobe, output logic [31:0] rdata,
                          input bit expect_error);
-    int unsigned waited = 0;
-    req.psel <= 1'b1;
-    req.penable <= 1'b0;
-    req.pwrite <= write;
-    req.paddr <= address;
-    req.pwdata <= write ? wdata : '0;
-    req.pstrb <= write ? strobe : 4'h0;
-    req.pprot <= pprot;
-    @(posedge clk);
-    req.penable <= 1'b1;
-    forever begin
-      @(posedge clk);
-      if (rsp.pready === 1'b1) break;
-      if (++waited == TIMEOUT_CYCLES) begin
-        tb_error($sformatf("%s: no pready for %0d cycles at %03x", NAME, waited, address));
-        break;
-      end
-    end
-    rdata = rsp.prdata;
-    last_wait_cycles = waited;
-    last_rdata = rdata;
-    if (rsp.pslverr !== expect_error) begin
-      tb_error($sformatf(
-               "%s: pslverr %b at %03x, expected %b", NAME, rsp.pslverr, address, expect_error));
-    end
-    if (!write && $isunknown(rdata))
-      tb_error($sformatf("%s: unknown read data at %03x", NAME, address));
-    req.psel <= 1'b0;
-    req.penable <= 1'b0;
+    wait (!job_pending);
+    job_write = write;
+    job_address = address;
+    job_wdata = wdata;
+    job_strobe = strobe;
+    job_expect_error = expect_error;
+    job_pending = 1;
+    wait (!job_pending);
+    rdata = job_rdata;
   endtask
 
   task automatic write(input logic [11:0] address, input logic [31:0] data,
