@@ -17,11 +17,11 @@ LANE_TB_F := dv/unit/lane/lane_tb.f
 # Code that runs once (constructors, the coverage point table) compiles at -O0 and the rest
 # at -O1. The coverage point table of the small top-level testbench, one function of 14,460
 # calls, took over ten minutes of CPU to compile at -O1 and 20 s at -O0.
+TB_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --timescale 1ps/1fs --no-sched-zero-delay \
             --x-initial unique --x-assign unique -O2 -fno-gate -j $(JOBS) \
-            -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
-            -CFLAGS -fno-var-tracking-assignments
+            $(addprefix -MAKEFLAGS ,$(TB_CXX_OPT)) -CFLAGS -fno-var-tracking-assignments
 
 .PHONY: all lint lint-table elab test tbs test-top test-large test-lane test-dll test-mac regress mutants mutants-ci \
         model clean
@@ -63,36 +63,59 @@ elab:
 # Every testbench is built once with line and user coverage, and each test leaves its own
 # data file under $(COV_DIR)/data, so make coverage reports on the runs of make test.
 COV_DIR   ?= $(BUILD)/coverage
-COV_FLAGS := --coverage-line --coverage-user
+COV_FLAGS := --coverage-line --coverage-user dv/coverage/testbench.vlt
 TB_BUILD_FLAGS := $(TB_FLAGS) $(COV_FLAGS)
+
+# TOP-LEVEL TESTBENCH BUILD
+# Verilator inlines every test task into the initial block that calls run_test, which
+# becomes one C++ coroutine of about 140,000 lines, the longest in the generated files. gcc
+# took over seven minutes on that file at -O1 and 45 s at -O0, so it alone is compiled at
+# -O0. The test code mostly waits
+# on the design and costs no measurable run time. Every generated file is compiled on its
+# own (--output-groups 0), so that the coroutine does not share a unit with design code,
+# and the compile joins the job slots of the calling make.
+TOP_TB_FLAGS := $(subst --binary,--cc --exe --main,$(TB_BUILD_FLAGS)) --output-groups 0
+
+define top_tb_build
+	@mkdir -p $(BUILD)/tb_$(1)
+	$(VERILATOR) $(TOP_TB_FLAGS) -Mdir $(BUILD)/tb_$(1) -F $(RTL_F) -F $(TB_F) \
+	  -GBUILD_SMALL=$(2) --top-module sdl_tb_top -o Vsdl_tb_top > $(BUILD)/tb_$(1)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/tb_$(1)/build.log; exit 1)
+	@cd $(BUILD)/tb_$(1) && tasks=$$(awk '/^VlCoroutine .*\{$$/ { start = FNR } \
+	  /^}$$/ && start { if (FNR - start > longest) { longest = FNR - start; file = FILENAME } start = 0 } \
+	  END { print file }' Vsdl_tb_top___024root__*.cpp); \
+	  [ -n "$$tasks" ] || { echo "no coroutine in the generated files"; exit 1; }; \
+	  printf '%s: override private OPT_FAST := -O0\n%s: override private VK_PCH_I_FAST :=\n' \
+	    $${tasks%.cpp}.o $${tasks%.cpp}.o \
+	  | $(MAKE) --no-print-directory -f Vsdl_tb_top.mk -f - $(TB_CXX_OPT) Vsdl_tb_top >> build.log 2>&1 \
+	  || (tail -40 build.log; exit 1)
+endef
 RUN_TESTS := bash dv/run_tests.sh
 
 test: test-lane test-dll test-mac test-top test-large
+
+# the longest top-level tests, started first
+LONG_TESTS := qos_share qos_share_100m retry_target lane_ppm
 
 # the testbench binaries, which build side by side with make -j tbs, longest first
 tbs: $(BUILD)/tb_large/Vsdl_tb_top $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx \
      $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll \
      $(BUILD)/tb_mac_small/Vtb_sdl_mac $(BUILD)/tb_mac_large/Vtb_sdl_mac
 
-$(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tests/*.svh dv/tb.f)
-	@mkdir -p $(BUILD)/tb_small
-	$(VERILATOR) $(TB_BUILD_FLAGS) -Mdir $(BUILD)/tb_small -F $(RTL_F) -F $(TB_F) \
-	  -GBUILD_SMALL=1 --top-module sdl_tb_top -o Vsdl_tb_top > $(BUILD)/tb_small/build.log 2>&1 \
-	  || (tail -40 $(BUILD)/tb_small/build.log; exit 1)
+$(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tests/*.svh dv/tb.f dv/coverage/testbench.vlt)
+	$(call top_tb_build,small,1)
 
 test-top: $(BUILD)/tb_small/Vsdl_tb_top
-	COVERAGE_DIR=$(COV_DIR)/data/top_small $(RUN_TESTS) $(BUILD)/tb_small/Vsdl_tb_top \
+	COVERAGE_DIR=$(COV_DIR)/data/top_small TEST_FIRST="$(LONG_TESTS)" $(RUN_TESTS) $(BUILD)/tb_small/Vsdl_tb_top \
 	  dv/tests/cases/small.list $(BUILD)/tb_small dv/tests/cases/known_fail.list
 
-$(BUILD)/tb_large/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tests/*.svh dv/tb.f)
-	@mkdir -p $(BUILD)/tb_large
-	$(VERILATOR) $(TB_BUILD_FLAGS) -Mdir $(BUILD)/tb_large -F $(RTL_F) -F $(TB_F) \
-	  -GBUILD_SMALL=0 --top-module sdl_tb_top -o Vsdl_tb_top > $(BUILD)/tb_large/build.log 2>&1 \
-	  || (tail -40 $(BUILD)/tb_large/build.log; exit 1)
+$(BUILD)/tb_large/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tests/*.svh dv/tb.f dv/coverage/testbench.vlt)
+	$(call top_tb_build,large,0)
 
 test-large: $(BUILD)/tb_large/Vsdl_tb_top
-	COVERAGE_DIR=$(COV_DIR)/data/top_large TEST_TIME_LIMIT=1200 $(RUN_TESTS) $(BUILD)/tb_large/Vsdl_tb_top \
-	  dv/tests/cases/large.list $(BUILD)/tb_large dv/tests/cases/known_fail_large.list
+	COVERAGE_DIR=$(COV_DIR)/data/top_large TEST_TIME_LIMIT=1200 TEST_FIRST="$(LONG_TESTS)" \
+	  $(RUN_TESTS) $(BUILD)/tb_large/Vsdl_tb_top dv/tests/cases/large.list $(BUILD)/tb_large \
+	  dv/tests/cases/known_fail_large.list
 
 $(BUILD)/tb_lane/Vtb_sdl_lane: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/*)
 	@mkdir -p $(BUILD)/tb_lane
