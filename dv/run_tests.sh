@@ -64,19 +64,31 @@ run_one() {
 }
 
 # RUN
-# Tests run side by side, and the verdicts are printed in list order.
+# Tests run side by side, and the verdicts are printed in list order. Tests named in
+# TEST_FIRST start before the rest, because a long test started last leaves the other jobs
+# idle at the end of the list.
+first=" ${TEST_FIRST:-} "
 order=()
+entries=()
 while read -r name seed extra; do
   case "$name" in
     '' | \#*) continue ;;
   esac
   rm -f "$log_dir/${name}_${seed}.result" "$log_dir/${name}_${seed}.verdict"
   order+=("${name}_${seed}")
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
-  done
-  run_one "$name" "$seed" "$extra" &
+  entries+=("$name $seed $extra")
 done < "$list"
+
+for pass in first rest; do
+  for entry in "${entries[@]}"; do
+    read -r name seed extra <<< "$entry"
+    if [[ "$first" == *" $name "* ]]; then [ $pass = first ] || continue; else [ $pass = rest ] || continue; fi
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    run_one "$name" "$seed" "$extra" &
+  done
+done
 wait
 
 passed=0
