@@ -66,30 +66,31 @@ COV_DIR   ?= $(BUILD)/coverage
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/testbench.vlt
 TB_BUILD_FLAGS := $(TB_FLAGS) $(COV_FLAGS)
 
-# TOP-LEVEL TESTBENCH BUILD
-# Verilator inlines every test task into the initial block that calls run_test, which
-# becomes one C++ coroutine of about 140,000 lines, the longest in the generated files. gcc
-# took over seven minutes on that file at -O1 and 45 s at -O0, so it alone is compiled at
-# -O0. The test code mostly waits
-# on the design and costs no measurable run time. Every generated file is compiled on its
-# own (--output-groups 0), so that the coroutine does not share a unit with design code,
-# and the compile joins the job slots of the calling make.
-TOP_TB_FLAGS := $(subst --binary,--cc --exe --main,$(TB_BUILD_FLAGS)) --output-groups 0
+# TESTBENCH BUILD
+# Verilator inlines every test task into the initial block that calls them, which becomes
+# one C++ coroutine, the longest in the generated files (about 100,000 lines in the
+# top-level and the data link testbenches). gcc took over seven minutes on the top-level
+# one at -O1 and 45 s at -O0, so that file alone is compiled at -O0. The test code mostly
+# waits on the design. Every generated file is compiled on its own (--output-groups 0),
+# so that the coroutine does not share a unit with design code, and the compile joins the
+# job slots of the calling make.
+TB_CC_FLAGS := $(subst --binary,--cc --exe --main,$(TB_BUILD_FLAGS)) --output-groups 0
 
-define top_tb_build
-	@mkdir -p $(BUILD)/tb_$(1)
-	$(VERILATOR) $(TOP_TB_FLAGS) -Mdir $(BUILD)/tb_$(1) -F $(RTL_F) -F $(TB_F) \
-	  -GBUILD_SMALL=$(2) --top-module sdl_tb_top -o Vsdl_tb_top > $(BUILD)/tb_$(1)/build.log 2>&1 \
-	  || (tail -40 $(BUILD)/tb_$(1)/build.log; exit 1)
-	@cd $(BUILD)/tb_$(1) && tasks=$$(awk '/^VlCoroutine .*\{$$/ { start = FNR } \
+# folder, model name, Verilator arguments
+define tb_build
+	@mkdir -p $(1)
+	$(VERILATOR) $(TB_CC_FLAGS) -Mdir $(1) -F $(RTL_F) $(3) -o $(2) > $(1)/build.log 2>&1 \
+	  || (tail -40 $(1)/build.log; exit 1)
+	@cd $(1) && tasks=$$(awk '/^VlCoroutine .*\{$$/ { start = FNR } \
 	  /^}$$/ && start { if (FNR - start > longest) { longest = FNR - start; file = FILENAME } start = 0 } \
-	  END { print file }' Vsdl_tb_top___024root__*.cpp); \
-	  [ -n "$$tasks" ] || { echo "no coroutine in the generated files"; exit 1; }; \
-	  printf '%s: override private OPT_FAST := -O0\n%s: override private VK_PCH_I_FAST :=\n' \
-	    $${tasks%.cpp}.o $${tasks%.cpp}.o \
-	  | $(MAKE) --no-print-directory -f Vsdl_tb_top.mk -f - $(TB_CXX_OPT) Vsdl_tb_top >> build.log 2>&1 \
+	  END { if (longest > 10000) print file }' $(2)___024root__*.cpp); \
+	  for file in $$tasks; do \
+	    printf '%s: override private OPT_FAST := -O0\n%s: override private VK_PCH_I_FAST :=\n' \
+	      $${file%.cpp}.o $${file%.cpp}.o; \
+	  done | $(MAKE) --no-print-directory -f $(2).mk -f - $(TB_CXX_OPT) $(2) >> build.log 2>&1 \
 	  || (tail -40 build.log; exit 1)
 endef
+
 RUN_TESTS := bash dv/run_tests.sh
 
 test: test-lane test-dll test-mac test-top test-large
@@ -103,31 +104,25 @@ tbs: $(BUILD)/tb_large/Vsdl_tb_top $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_lan
      $(BUILD)/tb_mac_small/Vtb_sdl_mac $(BUILD)/tb_mac_large/Vtb_sdl_mac
 
 $(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tests/*.svh dv/tb.f dv/coverage/testbench.vlt)
-	$(call top_tb_build,small,1)
+	$(call tb_build,$(BUILD)/tb_small,Vsdl_tb_top,-F $(TB_F) -GBUILD_SMALL=1 --top-module sdl_tb_top)
 
 test-top: $(BUILD)/tb_small/Vsdl_tb_top
 	COVERAGE_DIR=$(COV_DIR)/data/top_small TEST_FIRST="$(LONG_TESTS)" $(RUN_TESTS) $(BUILD)/tb_small/Vsdl_tb_top \
 	  dv/tests/cases/small.list $(BUILD)/tb_small dv/tests/cases/known_fail.list
 
 $(BUILD)/tb_large/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tests/*.svh dv/tb.f dv/coverage/testbench.vlt)
-	$(call top_tb_build,large,0)
+	$(call tb_build,$(BUILD)/tb_large,Vsdl_tb_top,-F $(TB_F) -GBUILD_SMALL=0 --top-module sdl_tb_top)
 
 test-large: $(BUILD)/tb_large/Vsdl_tb_top
 	COVERAGE_DIR=$(COV_DIR)/data/top_large TEST_TIME_LIMIT=1200 TEST_FIRST="$(LONG_TESTS)" \
 	  $(RUN_TESTS) $(BUILD)/tb_large/Vsdl_tb_top dv/tests/cases/large.list $(BUILD)/tb_large \
 	  dv/tests/cases/known_fail_large.list
 
-$(BUILD)/tb_lane/Vtb_sdl_lane: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/*)
-	@mkdir -p $(BUILD)/tb_lane
-	$(VERILATOR) $(TB_BUILD_FLAGS) -Mdir $(BUILD)/tb_lane -F $(RTL_F) -F $(LANE_TB_F) \
-	  --top-module tb_sdl_lane -o Vtb_sdl_lane > $(BUILD)/tb_lane/build.log 2>&1 \
-	  || (tail -40 $(BUILD)/tb_lane/build.log; exit 1)
+$(BUILD)/tb_lane/Vtb_sdl_lane: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/* dv/coverage/testbench.vlt)
+	$(call tb_build,$(BUILD)/tb_lane,Vtb_sdl_lane,-F $(LANE_TB_F) --top-module tb_sdl_lane)
 
-$(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/*)
-	@mkdir -p $(BUILD)/tb_mlane_rx
-	$(VERILATOR) $(TB_BUILD_FLAGS) -Mdir $(BUILD)/tb_mlane_rx -F $(RTL_F) -F dv/unit/lane/mlane_rx_tb.f \
-	  --top-module tb_sdl_mlane_rx -o Vtb_sdl_mlane_rx > $(BUILD)/tb_mlane_rx/build.log 2>&1 \
-	  || (tail -40 $(BUILD)/tb_mlane_rx/build.log; exit 1)
+$(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/* dv/coverage/testbench.vlt)
+	$(call tb_build,$(BUILD)/tb_mlane_rx,Vtb_sdl_mlane_rx,-F dv/unit/lane/mlane_rx_tb.f --top-module tb_sdl_mlane_rx)
 
 # The lane testbenches run every case in one simulation and count the failures.
 test-lane: $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx
@@ -142,11 +137,8 @@ test-lane: $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx
 
 DLL_TB_F := dv/unit/dll/dll_tb.f
 
-$(BUILD)/tb_dll_%/Vtb_sdl_dll: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/dll/*)
-	@mkdir -p $(BUILD)/tb_dll_$*
-	$(VERILATOR) $(TB_BUILD_FLAGS) -Mdir $(BUILD)/tb_dll_$* -F $(RTL_F) -F $(DLL_TB_F) \
-	  -GLARGE=$(if $(filter large,$*),1,0) --top-module tb_sdl_dll -o Vtb_sdl_dll \
-	  > $(BUILD)/tb_dll_$*/build.log 2>&1 || (tail -40 $(BUILD)/tb_dll_$*/build.log; exit 1)
+$(BUILD)/tb_dll_%/Vtb_sdl_dll: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/dll/* dv/coverage/testbench.vlt)
+	$(call tb_build,$(BUILD)/tb_dll_$*,Vtb_sdl_dll,-F $(DLL_TB_F) -GLARGE=$(if $(filter large,$*),1,0) --top-module tb_sdl_dll)
 
 test-dll: $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll
 	COVERAGE_DIR=$(COV_DIR)/data/dll_small $(RUN_TESTS) $(BUILD)/tb_dll_small/Vtb_sdl_dll \
@@ -156,11 +148,8 @@ test-dll: $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll
 
 MAC_TB_F := dv/unit/mac/mac_tb.f
 
-$(BUILD)/tb_mac_%/Vtb_sdl_mac: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/mac/*)
-	@mkdir -p $(BUILD)/tb_mac_$*
-	$(VERILATOR) $(TB_BUILD_FLAGS) -Mdir $(BUILD)/tb_mac_$* -F $(RTL_F) -F $(MAC_TB_F) \
-	  -GLARGE=$(if $(filter large,$*),1,0) --top-module tb_sdl_mac -o Vtb_sdl_mac \
-	  > $(BUILD)/tb_mac_$*/build.log 2>&1 || (tail -40 $(BUILD)/tb_mac_$*/build.log; exit 1)
+$(BUILD)/tb_mac_%/Vtb_sdl_mac: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/mac/* dv/coverage/testbench.vlt)
+	$(call tb_build,$(BUILD)/tb_mac_$*,Vtb_sdl_mac,-F $(MAC_TB_F) -GLARGE=$(if $(filter large,$*),1,0) --top-module tb_sdl_mac)
 
 test-mac: $(BUILD)/tb_mac_small/Vtb_sdl_mac $(BUILD)/tb_mac_large/Vtb_sdl_mac
 	COVERAGE_DIR=$(COV_DIR)/data/mac_small $(RUN_TESTS) $(BUILD)/tb_mac_small/Vtb_sdl_mac \
