@@ -70,7 +70,7 @@ TB_BUILD_FLAGS := $(TB_FLAGS) $(COV_FLAGS)
 # Verilator inlines every test task into the initial block that calls them, which becomes
 # one C++ coroutine, the longest in the generated files (about 100,000 lines in the
 # top-level and the data link testbenches). gcc took over seven minutes on the top-level
-# one at -O1 and 45 s at -O0, so that file alone is compiled at -O0. The test code mostly
+# one at -O1 and 43 s at -O0, so that file alone is compiled at -O0. The test code mostly
 # waits on the design. Every generated file is compiled on its own (--output-groups 0),
 # so that the coroutine does not share a unit with design code, and the compile joins the
 # job slots of the calling make.

@@ -43,22 +43,14 @@ are in the README and in :doc:`verification`.
   stopped by the kernel for lack of memory. The large build's netlist was not checked, and neither
   were its units, because ``make synth-large`` could not finish on that machine in the
   time available.
-- ``.ci/run`` has not been measured on two cores, so the 60-minute limit there is not
-  shown, and the half-hour aim is missed on eight. On eight cores of an otherwise idle
-  machine, with a ``make mutants-ci`` of four jobs running beside it for the first half,
-  its steps took: ``make lint elab`` 27 s, ``make -j8 tbs`` 980 s, ``make coverage`` 765
-  s, ``make synth-ram-check`` 8 s. ``make formal`` (145 s) and ``make mutants-ci`` (864 s
-  with four jobs) were run on their own, because the harness fix that ``make formal``
-  needed came after that run had started (see :doc:`verification`). The largest cost is
-  the C++ compile of the two top-level testbenches, and most of it is one function.
-  Verilator inlines every test task that ``run_test`` can call into the one ``initial``
-  block of ``sdl_tb_top``, which becomes a single coroutine of 175,519 lines of C++. More
-  compile units (``--output-groups``) do not split it. Keeping the test tasks apart, for
-  example with ``/*verilator no_inline_task*/`` on the test groups, is the next step and
-  has not been tried. The top-level testbench of the small build also takes about 224 s
-  of CPU to verilate against 70 s for the large build, for a reason not yet found.
-- ``lane_ppm`` in the large build takes about 83 s, over the 60 s aim for one test,
-  because two CC words per cable at 80 ppm need 87,500 cycles of traffic.
+- ``.ci/run`` took 3,294 s (55 minutes) on two cores, measured on a clean clone of commit
+  ``79d721b`` (``taskset -c 0,1``, ``nproc`` 2). That is within the 60-minute limit but
+  not the requirements' half hour. The largest steps are ``make -j2 tbs`` (1,140 s),
+  ``make mutants-ci`` (1,094 s) and ``make coverage`` (904 s), see :doc:`verification`,
+  section Continuous integration. What remains is mostly the C++ compile of the
+  testbenches and of the top-level mutant copies.
+  The unit testbench build of commit ``827b119`` took ``make -j2 tbs`` from 1,140 s to
+  780 s, but the whole of ``.ci/run`` has not been rerun with it.
 - The VC buffers are 55% of the standard cells of the large build. A smaller store (commit
   ``81bfa0a``, 24% less placed area per TX buffer and 11% per RX buffer) was measured but
   is not in the RTL, because the top-level lists have not been run on it. The figures are
@@ -117,9 +109,6 @@ Not yet tested
   simulation twins only. Each further cycle doubles the run time, ``abc
   pdr`` gave no result in 25 minutes on ``retry``, and the invariants that k-induction
   would need (retry RAM and descriptors against the model) are not written.
-- ``make formal`` took 20 minutes 39 seconds on the loaded machine with 189 seconds of
-  CPU time. It has not been timed on an idle machine with two cores, so the aim of 8
-  minutes for it is not yet shown.
 - ``rrx`` drives data frames only (no broadcasts, FCT frames or ``dll_reset``), and proves
   the NACK request two cycles after an error word. The third cycle, the NACK word loaded
   by ``sdl_rtx``, is checked by ``retry_timing`` of ``make test-dll``, not proved.

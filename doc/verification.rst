@@ -2246,8 +2246,8 @@ the same script fills two cores or eight:
      - Verilator and slang lint of both builds, the control word table against its
        generator, and the Yosys elaboration checks
    * - ``make -jN tbs JOBS=N``
-     - the eight testbenches, each built once with line and user coverage, the two
-       top-level ones first because they take longest
+     - the eight testbenches, each built once with line and user coverage of ``rtl/``,
+       the two top-level ones first because they take longest
    * - ``make coverage``
      - every list of ``make test`` on those binaries, then the coverage report and its
        thresholds
@@ -2256,91 +2256,103 @@ the same script fills two cores or eight:
    * - ``make formal``
      - the SymbiYosys proofs and their simulation twins
    * - ``make mutants-ci JOBS=N``
-     - the mutant rows of every unit except ``sdl_mgmt``
+     - the mutant rows of the units in ``MUTANT_CI_UNITS``
 
 ``run_tests.sh`` and the mutant runner start as many simulations or builds as ``nproc``
-reports. The script prints the seconds of each step.
+reports. The longest top-level tests (``LONG_TESTS`` in the Makefile) start first, so that
+none of them is left running alone at the end of its list. The script prints the seconds
+of each step.
 
 Every case of the lists runs in CI. The one random test that runs fewer seeds there is
 ``reconnect``, which ``make test`` runs with seed 17 in each build. ``make regress`` runs
 its whole seed set (17 and 20 to 26) in both builds from ``dv/tests/cases/regress_small.list``
-and ``regress_large.list``. ``make regress`` passed all 16 runs (``TEST_JOBS=4``, 85 s wall,
-261 s CPU) on top-level testbenches of the present sources built with ``--output-groups 8``
-and ``-CFLAGS -O1``, which changes only how the C++ is compiled. The seven seeds that left
-CI took 14 s each in the small build and 26 to 29 s each in the large one.
+and ``regress_large.list``. It passed all 16 runs on the testbenches of the measured
+CI run below (``TEST_JOBS=2`` on ``taskset -c 0,1``, 50 s wall, 89 s CPU). The seven seeds
+that left CI took 1 to 4 s each in the small build and 6 to 10 s each in the large one.
+
+Build and run time
+~~~~~~~~~~~~~~~~~~
+
+Most of the CI time goes into the C++ compile of the testbenches and into the top-level
+lists. We keep it down in these ways, and none of them removes a test or a check:
+
+- The APB master drives every transfer from one process. ``access`` hands that process
+  the request and waits for it in the same time step, so the bus timing is unchanged.
+  When each call site drove the request itself, Verilator inlined a copy of the task at
+  every call site and kept a set flag for each nonblocking assignment of each copy, about
+  2,400 per APB port in the large build, and tested all of them in every evaluation. perf put 43 % of the run
+  time of ``traffic`` (seed 4, large build) in that code. With one driver the test takes
+  15.4 s against 28.2 s, and the small top-level testbench verilates in 22 s against the
+  224 s of CPU measured before.
+- The testbench carries no line or branch counters (``dv/coverage/testbench.vlt``),
+  because the coverage report reads ``rtl/`` only. Covergroups are not affected, and the
+  report finds every cover point of the plan as before.
+- Verilator inlines every test task into the ``initial`` block that calls them, which
+  becomes one C++ coroutine, about 100,000 lines in the top-level testbench (140,000
+  before the APB change). gcc took 439 s on the 140,000-line file at ``-O1`` and 43 s at
+  ``-O0``, so the build compiles that file alone at ``-O0``, in the unit testbenches too
+  where it passes 10,000 lines. Every generated file is compiled on its own (``--output-groups 0``), so that
+  the coroutine shares no compile unit with design code. ``qos_share`` ran in 250 s with
+  the coroutine at ``-O0`` and no testbench counters, the same as before either change, so
+  the test code costs no measurable run time at ``-O0``.
+- The design is compiled at ``-O1`` and code that runs once (constructors, the coverage
+  point table) at ``-O0``. We have not measured ``-O2`` for the design.
+- ``/*verilator no_inline_task*/`` on the test tasks, or on the five ``run_*_test``
+  tasks, is rejected by Verilator 5.052 (``IMPURE``), because every test task reads
+  testbench signals, and ``no_inline`` for a task in a control file is not supported. A
+  ``fork`` around each test group in ``run_test`` did split the coroutine, but the largest
+  group still gave 136,000 lines, so that change was not kept.
 
 Measured time
 ~~~~~~~~~~~~~
 
-The last whole run on a clean clone with an empty home folder used all eight cores of an
-otherwise idle machine, with ``make mutants-ci`` (``MUTANT_JOBS=4``) running beside it for
-its first half. Its steps took 27 s (``make lint elab``), 980 s (``make -j8 tbs``), 765 s
-(``make coverage``: every list passed, 99.5 % of lines and 99.1 % of branches of
-``rtl/``, every cover point of the plan hit except the one listed in
-``dv/coverage/known_unhit.txt``) and 8 s (``make synth-ram-check``). ``make formal`` then
-failed, because the retry proof harness still named two ports of ``sdl_rtx_frame`` that
-had been renamed. The harness was fixed and, on that commit, ``make formal`` passed in 145
-s and ``make mutants-ci`` in 864 s (28 rows run, 26 killed or shown equivalent, the two
-waived rows surviving as listed, m29 and m30 listed with their proof outside CI). The
-harness fix changes no file that the other steps read. The whole of ``.ci/run`` has not
-been run again on the final commit, and it has not been timed on two cores.
-
-The target is the requirements' half hour, and a run must stay under 60 minutes on two
-cores. We have no figure for the whole of ``.ci/run`` on two cores yet. The run on a clean
-clone with an empty home folder (``taskset -c 0,1``, so ``nproc`` reported 2) started at
-the commit that added the step timing, with the CI processes at nice -10 on a machine that
-other jobs loaded to a load average of 35 to 50 on 8 cores. ``make lint elab`` took 169 s.
-In ``make -j2 tbs`` the kernel ran out of memory, which other jobs had filled, and killed
-the C++ compile of the large top-level testbench, so the step failed 25 minutes after
-the run started. The figures we have are those of single steps, taken on the same loaded machine,
-so the wall times are pessimistic and the CPU times are the ones to compare:
+We ran the whole of ``.ci/run`` on a clean clone of commit ``79d721b`` with an empty home
+folder, pinned to two cores (``taskset -c 0,1``, so ``nproc`` reported 2), while other jobs
+used the other six cores. It passed in 3,294 s (55 minutes), which is under the 60-minute
+limit on two cores but not the requirements' half hour:
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Measured
-   * - ``make lint elab``, alone at a load average below 12
-     - 46 s wall, 29 s CPU
-   * - verilation of the top-level testbench, large build, with coverage
-     - 69 s CPU (70 s in the two-core run)
-   * - verilation of the top-level testbench, small build, with coverage
-     - 224 s CPU in the two-core run
-   * - verilation of ``sdl_codec_large`` and ``sdl_codec_small`` alone (``--cc``)
-     - 10 s and 4 s CPU
-   * - C++ compile of the larger of the two compile units of each top-level testbench
-     - over 9 minutes CPU (large build, killed) and over 13 minutes CPU (small build)
-   * - both top-level testbenches with coverage and ``--output-groups 8``, ``make -j2``
-       with ``JOBS=2`` on ``taskset -c 2,3``
-     - 2,070 s wall, 3,901 s user CPU
-   * - C++ compile of the unit holding the coverage point table of the small top-level
-       testbench (one function of 14,460 calls)
-     - over 12 minutes CPU at ``-O1``, 20 s at ``-O0``
-   * - ``run.sh m07 m03``, base builds of the lane and multi-lane receive testbenches
-     - 1,188 s and 1,095 s wall, at a load average of 30 to 48
-   * - m07 on ``mlane_rx`` (copy, build from the cache, run)
-     - 245 s wall, killed by ``a_pop_head``
-   * - m03 with eqy before the build
-     - 279 s wall, shown equivalent, not built
+     - Time
+     - Notes
+   * - ``make lint elab``
+     - 25 s
+     -
+   * - ``make -j2 tbs JOBS=2``
+     - 1,140 s
+     - the two top-level testbenches first, then the six unit testbenches
+   * - ``make coverage``
+     - 904 s
+     - unit lists 16 s, small top-level list 110 s, large top-level list 774 s, every test
+       passed, 99.5 % of lines and 99.1 % of branches of ``rtl/``, every cover point of
+       the plan hit except the one in ``dv/coverage/known_unhit.txt``
+   * - ``make synth-ram-check JOBS=2``
+     - 12 s
+     -
+   * - ``make formal``
+     - 119 s
+     -
+   * - ``make mutants-ci JOBS=2``
+     - 1,094 s
+     - base builds of the top-level copies 327 s (large) and 179 s (small), 28 rows run,
+       26 killed or shown equivalent, m09 and m24 surviving as waived, m29 and m30 listed
+       with their proof outside CI
+   * - total
+     - 3,294 s
+     -
 
-These show where the two-core time goes. The C++ compile of the two top-level testbenches
-is the longest step. Verilator inlines every test task that ``run_test`` can call into the
-``initial`` block of ``sdl_tb_top``, and that block becomes one coroutine of 175,519 lines
-of C++. A build of both top-level testbenches with ``--output-groups 8`` on two other cores
-(``taskset -c 2,3``, same load) compiled the rest in groups of about a minute each, but the
-file that holds the coroutine still took about 9 minutes alone in the large build and 6.5
-in the small one, so more compile units do not remove the bottleneck. Keeping the test
-tasks apart (``/*verilator no_inline_task*/``) is the next step and has not been tried.
-The coverage point table is the second cost. It is code that runs once, so the testbench
-builds now compile such code at ``-O0`` and the rest at ``-O1`` (``OPT_SLOW`` and
-``OPT_FAST`` of Verilator's makefile), where ``-CFLAGS -O1`` used to compile all of it at
-``-O1``. With these options the small top-level testbench built in 1,228 s wall and
-1,218 s CPU (``make JOBS=2`` on ``taskset -c 6,7``) and passed ``bringup``, and the MAC unit
-testbench built and passed ``basic``. The large top-level testbench has not been built with
-them.
-The testbench in the small build also takes three times as long to verilate as in the
-large one, although the small design alone verilates in less than half the time of the
-large one. We have not found which pass causes this.
+The longest tests of the large list in that run were ``qos_share_100m`` (144 s),
+``qos_share`` (143 s), ``retry_target`` (136 s) and ``lane_ppm`` (48 s). The same steps on
+two cores took 24 minutes (``make -j2 tbs``), 48 minutes (``make coverage``) and 20
+minutes (``make mutants-ci``) before the changes above, 93 minutes in all.
+
+After that run the unit testbenches moved to the same build as the top-level ones (commit
+``827b119``). On a clean clone of that commit, ``make -j2 tbs JOBS=2`` alone took 780 s on
+the same two cores against 1,140 s, and the unit lists and the small top-level list then
+passed on those binaries. The whole of ``.ci/run`` has not been run again on that
+commit, so we expect about 49 minutes for it but have not measured it.
 
 Gate-level simulation
 ---------------------

@@ -41,12 +41,13 @@ register header in `sw/sdl_lnk_regs.h`.
 
 The test command, which `.ci/run` calls with `N` set to the number of cores (`nproc`), is
 `make lint elab && make -jN tbs JOBS=N && make coverage && make synth-ram-check JOBS=N && make formal && make mutants-ci JOBS=N`.
+On two cores `.ci/run` took 55 minutes (measured step by step in `doc/verification.rst`, section Continuous integration).
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, and a check that the generated control word table matches its generator |
 | `make elab` | Yosys reads both builds and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make tbs` | builds the eight testbench binaries, each once and with line and user coverage (run it with `-jN`) |
+| `make tbs` | builds the eight testbench binaries, each once, with line coverage of `rtl/` and the cover points (run it with `-jN`) |
 | `make test` | the unit testbenches of `sdl_lane`, the multi-lane receiver, the data link layer (`sdl_rtx` and `sdl_rrx` back to back) and `sdl_mac`, and the top-level tests of two codecs back to back, each in the small and the large build where it applies; every test leaves its coverage data in `build/coverage/data` |
 | `make coverage` | `make test`, then a report of `rtl/` per unit and file that fails under 90 % of lines or branches, on a cover point of the test plan that was not hit (unless `dv/coverage/known_unhit.txt` lists it with its reason), or on missing or unreadable data |
 | `make regress` | every seed of the random tests that `make test` runs with fewer seeds (`dv/tests/cases/regress_small.list` and `regress_large.list`, not part of CI) |
