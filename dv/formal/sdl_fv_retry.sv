@@ -4,8 +4,13 @@ module sdl_fv_retry
   import sdl_rtx_pkg::*;
 #(
     parameter int unsigned RETRY_WORDS = 4,
+    parameter int unsigned SEQ_BITS = 3,
+    parameter int unsigned D_WINDOW = 3,
+    parameter int unsigned DESC_ENTRIES = 4,
     parameter int unsigned DATA_BITS = 2,  // free low bits of each payload word
     parameter bit CHECK_CRC = 1'b0,  // also compare the CRC of every END
+    parameter bit DEEP_COVERS = 1'b0,  // cover a resent second word instead
+    parameter bit WRAP_COVERS = 1'b0,  // cover a wrap of the numbers instead
     localparam sdl_cfg_t CFG = '{
         num_lanes: 1,
         dp_words: 1,
@@ -13,12 +18,11 @@ module sdl_fv_retry
         retry_words: RETRY_WORDS,
         rx_vc_words: 256,
         tx_vc_words: 128,
-        seq_w: 3,
-        d_window: 3,
-        desc_entries: 4,
-        b_window: 4
+        seq_w: SEQ_BITS,
+        d_window: D_WINDOW,
+        desc_entries: DESC_ENTRIES,
+        b_window: 2 ** (SEQ_BITS - 1)
     },
-    localparam int unsigned SEQ_BITS = CFG.seq_w,
     localparam int unsigned ENTRIES = RETRY_WORDS,
     localparam int unsigned PTR_W = $clog2(ENTRIES) + 1,
     localparam int unsigned RQ_PTR_W = $clog2(4) + 1,
@@ -47,7 +51,9 @@ module sdl_fv_retry
     input logic [ SEQ_BITS-1:0] ack_offset,           // the ACK number is acked plus this
     input logic                 load_request,
     input logic                 word_request,
-    input logic                 b_busy
+    input logic                 b_busy,
+    input logic [ SEQ_BITS-1:0] track_seq,            // frame number of the tracked word
+    input logic                 track_position        // payload word of the tracked word
 );
 
   typedef logic [SEQ_BITS-1:0] seq_t;
@@ -246,22 +252,39 @@ module sdl_fv_retry
     logic [MULT_BITS-1:0] mult;
     logic [1:0] len;
     logic ended;  // END loaded at least once, so the far end may hold it
-    logic [MAX_LEN-1:0][DATA_BITS-1:0] words;
   } record_t;
 
   localparam int unsigned TABLE = CFG.desc_entries;
   localparam int unsigned TABLE_W = $clog2(TABLE);
 
-  logic                m_pol_q;
-  seq_t                m_next_q;
-  seq_t                m_acked_q;
-  seq_t                m_expected_q;  // next number the resend must show
-  logic                m_align_due_q;
-  open_e               m_open_q;
-  seq_t                m_open_seq_q;
-  logic    [      1:0] m_position_q;
-  logic    [     15:0] m_crc_q;
-  record_t [TABLE-1:0] m_table_q;
+  logic                    m_pol_q;
+  seq_t                    m_next_q;
+  seq_t                    m_acked_q;
+  seq_t                    m_expected_q;  // next number the resend must show
+  logic                    m_align_due_q;
+  open_e                   m_open_q;
+  seq_t                    m_open_seq_q;
+  logic    [          1:0] m_position_q;
+  logic    [         15:0] m_crc_q;
+  record_t [    TABLE-1:0] m_table_q;
+
+  // TRACKED WORD
+  // The model keeps one payload word of one frame number, chosen freely at every reset and
+  // DLL reset, and compares it in every resend. The solver may choose any word of any frame,
+  // so every resent word is checked without keeping them all.
+  seq_t                    m_track_seq_q;
+  logic                    m_track_position_q;
+  logic    [DATA_BITS-1:0] m_tracked_q;
+  logic                    tracked_here;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dll_reset) begin
+      m_track_seq_q <= track_seq;
+      m_track_position_q <= track_position;
+    end
+  end
+
+  assign tracked_here = m_open_seq_q == m_track_seq_q && m_position_q == 2'(m_track_position_q);
 
   // window arithmetic relative to the acknowledged number
   function automatic seq_t ahead(input seq_t number, input seq_t base);
@@ -427,8 +450,8 @@ module sdl_fv_retry
           check_framing = !is_start && (!word_cw || word_type == CW_END)
               && (word_cw || m_position_q != 2'(MAX_LEN));
           if (m_open_q == OPEN_RESEND) begin
-            check_resent_word = word_cw || (word.k == '0
-                && word.data[15:0] == 16'(open_record.words[m_position_q[0]]));
+            check_resent_word = word_cw || word.k == '0 && word.data[15:DATA_BITS] == '0
+                && (!tracked_here || word.data[DATA_BITS-1:0] == m_tracked_q);
             check_resent_length = word_cw == (m_position_q == open_record.len);
           end
           if (word_cw && word_type == CW_END) begin
@@ -460,6 +483,7 @@ module sdl_fv_retry
       m_position_q <= '0;
       m_crc_q <= '0;
       m_table_q <= '0;
+      m_tracked_q <= '0;
     end else if (dll_reset) begin
       m_pol_q <= 1'b0;
       m_next_q <= '0;
@@ -508,8 +532,7 @@ module sdl_fv_retry
                   vc: word_sdf.vc[0],
                   mult: word_sfct.mult[MULT_BITS-1:0],
                   len: '0,
-                  ended: 1'b0,
-                  words: '0
+                  ended: 1'b0
               };
             end else begin
               m_expected_q <= word_seq + seq_t'(1);
@@ -525,8 +548,8 @@ module sdl_fv_retry
               end
             end else begin
               m_position_q <= m_position_q + 2'd1;
-              if (m_open_q == OPEN_DATA) begin
-                m_table_q[TABLE_W'(m_open_seq_q)].words[m_position_q[0]] <= word.data[DATA_BITS-1:0];
+              if (m_open_q == OPEN_DATA && tracked_here) begin
+                m_tracked_q <= word.data[DATA_BITS-1:0];
               end
             end
           end
@@ -541,23 +564,32 @@ module sdl_fv_retry
 
   // CASES REACHED
   // A resend after the numbers have wrapped, and a second NACK while a resend is under way.
-  // The simulation twin counts both.
+  // The simulation twin counts both. Number 0 taken again by a new frame marks the wrap.
   logic wrapped_q;
+  logic reused_q;
   logic resending_q;
   logic second_nack_q;
+  logic first_zero;
+
+  assign first_zero = word_loaded && is_numbered && first_ok && checks_ok && word_seq == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wrapped_q <= 1'b0;
+      reused_q <= 1'b0;
       resending_q <= 1'b0;
       second_nack_q <= 1'b0;
     end else if (dll_reset) begin
       wrapped_q <= 1'b0;
+      reused_q <= 1'b0;
       resending_q <= 1'b0;
       second_nack_q <= 1'b0;
     end else begin
       if (word_loaded && is_numbered && first_ok && word_seq == '1) begin
         wrapped_q <= 1'b1;
+      end
+      if (first_zero && wrapped_q) begin
+        reused_q <= 1'b1;
       end
       if (m_nack_act) begin
         resending_q <= 1'b1;
@@ -570,10 +602,12 @@ module sdl_fv_retry
 
   logic resent_start;
   logic resent_payload;
+  logic resent_tracked;  // a resent word compared with the tracked word
   logic nack_in_resend;  // a NACK of the other polarity while frames are left to resend
   assign nack_in_resend = m_nack_act && resending_q && resend_due && wrapped_q;
   assign resent_start   = word_loaded && is_numbered && !first_ok && checks_ok;
   assign resent_payload = word_loaded && m_open_q == OPEN_RESEND && !word_cw;
+  assign resent_tracked = resent_payload && tracked_here && checks_ok;
 
 `ifdef FORMAL
   // PROPERTIES FOR THE PROOF
@@ -602,10 +636,20 @@ module sdl_fv_retry
     end
   end
 
-  always_ff @(posedge clk) begin
-    c_resent_word : cover (rst_n && resent_payload);
-    c_resend_after_ack : cover (rst_n && resent_start && expected_passed);
-    c_second_nack : cover (rst_n && resent_start && second_nack_q);
+  if (DEEP_COVERS) begin : g_deep_covers
+    always_ff @(posedge clk) begin
+      c_second_word : cover (rst_n && resent_tracked && m_position_q == 2'd1);
+    end
+  end else if (WRAP_COVERS) begin : g_wrap_covers
+    always_ff @(posedge clk) begin
+      c_wrap : cover (rst_n && first_zero && wrapped_q);
+    end
+  end else begin : g_covers
+    always_ff @(posedge clk) begin
+      c_resent_word : cover (rst_n && resent_tracked);
+      c_resend_after_ack : cover (rst_n && resent_start && expected_passed);
+      c_second_nack : cover (rst_n && resent_start && second_nack_q);
+    end
   end
 `else
   // SIMULATION TWINS
