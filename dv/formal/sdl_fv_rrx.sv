@@ -3,6 +3,9 @@ module sdl_fv_rrx
   import sdl_pkg::*;
   import sdl_rrx_pkg::*;
 #(
+    parameter int unsigned SEQ_BITS = 3,
+    parameter int unsigned D_WINDOW = 3,
+    parameter bit WRAP_COVERS = 1'b0,  // cover a wrap of the numbers instead
     localparam sdl_cfg_t CFG = '{
         num_lanes: 1,
         dp_words: 1,
@@ -10,39 +13,64 @@ module sdl_fv_rrx
         retry_words: 4,
         rx_vc_words: 256,
         tx_vc_words: 128,
-        seq_w: 3,
-        d_window: 3,
-        desc_entries: 4,
-        b_window: 4
+        seq_w: SEQ_BITS,
+        d_window: D_WINDOW,
+        desc_entries: 2 ** (SEQ_BITS - 1),
+        b_window: 2 ** (SEQ_BITS - 1)
     },
-    localparam int unsigned SEQ_BITS = CFG.seq_w,
     localparam int unsigned INDEX_W = 6  // frames numbered without wrap
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic send_request,
-    input logic new_frame_request,
-    input logic idle_frame_request,
-    input logic corrupt,             // the word arrives as an error word
-    input logic lose,                // the word never arrives
-    input logic bad_crc,             // an END arrives with a wrong CRC
-    input logic link_restart,
-    input logic rewind_request,      // resend from the oldest frame held, as at a mask change
-    input logic ack_send_request,
-    input logic nack_send_request,
-    input logic ack_deliver,
-    input logic nack_deliver
+    input logic       clk,
+    input logic       rst_n,
+    input logic       dll_reset,
+    input logic [3:0] fct_pattern,         // frame i is an FCT frame when bit i mod 4 is set
+    input logic [3:0] long_pattern,        // data frame i has 2 words when bit i mod 4 is set
+    input logic       send_request,
+    input logic       new_frame_request,
+    input logic       idle_frame_request,
+    input logic       corrupt,             // the word arrives as an error word
+    input logic       lose,                // the word never arrives
+    input logic       bad_crc,             // an END arrives with a wrong CRC
+    input logic       link_restart,
+    input logic       rewind_request,      // resend from the oldest frame held, as at a mask change
+    input logic       ack_send_request,
+    input logic       nack_send_request,
+    input logic       ack_deliver,
+    input logic       nack_deliver
 );
 
   typedef logic [SEQ_BITS-1:0] seq_t;
   typedef logic [INDEX_W-1:0] index_t;
 
+  // FRAME PATTERN
+  // The kind and length of frame i follow i mod 4, in a pattern chosen freely at every reset.
+  // Every payload word and FCT is stamped with the frame index and an epoch bit, which
+  // changes at each DLL reset, so a word of the old link cannot pass for one of the new.
+  logic [3:0] fct_pattern_q;
+  logic [3:0] long_pattern_q;
+  logic       epoch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dll_reset) begin
+      fct_pattern_q  <= fct_pattern;
+      long_pattern_q <= long_pattern;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= 1'b0;
+    end else if (dll_reset) begin
+      epoch_q <= !epoch_q;
+    end
+  end
+
   // SENDER
-  // Go-back-N. Frame i carries number i modulo the number
-  // space and 1 + i[0] payload words, each stamped with i and its position. After a NACK of
-  // the other polarity the sender sends the abort ALIGN word and resends from the frame
-  // after the NACK's number. A rewind, as at a mask change, resends from the oldest frame
-  // held with the same polarity, so the receiver sees frames it already has.
+  // Go-back-N. Frame i carries number i modulo the number space, and a data frame carries its
+  // payload words stamped with i and their position. After a NACK of the other polarity the
+  // sender sends the abort ALIGN word and resends from the frame after the NACK's number. A
+  // rewind, as at a mask change, resends from the oldest frame held with the same polarity,
+  // so the receiver sees frames it already has. A DLL reset starts again from frame 0.
   logic          s_pol_q;
   index_t        s_base_q;  // oldest frame not acknowledged
   index_t        s_next_q;  // next new frame
@@ -53,8 +81,16 @@ module sdl_fv_rrx
   logic          s_align_due_q;
   logic   [15:0] s_crc_q;
 
+  function automatic logic is_fct(input index_t index);
+    return fct_pattern_q[index[1:0]];
+  endfunction
+
   function automatic logic [1:0] frame_len(input index_t index);
-    return 2'd1 + 2'(index[0]);
+    return is_fct(index) ? 2'd0 : 2'd1 + 2'(long_pattern_q[index[1:0]]);
+  endfunction
+
+  function automatic logic [31:0] stamp(input index_t index, input logic position);
+    return 32'({epoch_q, index, position});
   endfunction
 
   function automatic seq_t number_of(input index_t index);
@@ -78,9 +114,16 @@ module sdl_fv_rrx
   logic             sent;
 
   always_comb begin
-    sdl_sdf_param_t sdf;
-    sdl_sif_param_t sif;
+    sdl_sdf_param_t  sdf;
+    sdl_sfct_param_t sfct;
+    sdl_sif_param_t  sif;
     sdf = '{zero: '0, vc: '0, pol: s_pol_q, seq: SEQ_W'(number_of(s_cursor_q))};
+    sfct = '{
+        mult: MULT_W'(s_cursor_q),
+        vc: VC_W'({epoch_q, s_cursor_q[INDEX_W-1:MULT_W]}),
+        pol: s_pol_q,
+        seq: SEQ_W'(number_of(s_cursor_q))
+    };
     sif = '{
         zero: 1'b0,
         last_b: SEQ_W'(seq_t'('1)),
@@ -90,23 +133,23 @@ module sdl_fv_rrx
     send_kind = SEND_NONE;
     send_new = 1'b0;
     word = '0;
-    start_param = sdf;
+    start_param = is_fct(s_cursor_q) ? 16'(sfct) : 16'(sdf);
     if (s_align_due_q) begin
       send_kind = SEND_ALIGN;
       word = cw_word(CW_ALIGN, 16'(1 << ABORT_BIT));
     end else if (s_in_frame_q && s_position_q != frame_len(s_cursor_q)) begin
       send_kind = SEND_PAYLOAD;
-      word = '{k: '0, data: 32'({s_cursor_q, s_position_q[0]})};
+      word = '{k: '0, data: stamp(s_cursor_q, s_position_q[0])};
     end else if (s_in_frame_q || s_idle_open_q) begin
       send_kind = SEND_END;
       word = cw_word(CW_END, bad_crc ? ~s_crc_q : s_crc_q);
     end else if (s_cursor_q != s_next_q) begin
       send_kind = SEND_START;
-      word = cw_word(CW_SDF, sdf);
+      word = cw_word(is_fct(s_cursor_q) ? CW_SFCT : CW_SDF, start_param);
     end else if (new_frame_request && s_next_q - s_base_q < index_t'(CFG.d_window)) begin
       send_kind = SEND_START;
       send_new = 1'b1;
-      word = cw_word(CW_SDF, sdf);
+      word = cw_word(is_fct(s_cursor_q) ? CW_SFCT : CW_SDF, start_param);
     end else if (idle_frame_request) begin
       send_kind = SEND_IDLE;
       start_param = sif;
@@ -114,7 +157,8 @@ module sdl_fv_rrx
     end
   end
 
-  assign sent = send_request && send_kind != SEND_NONE && !nack_flips && !rewind_request;
+  assign sent = send_request && send_kind != SEND_NONE && !nack_flips && !rewind_request
+      && !dll_reset;
 
   // LINE
   sdl_word_t [0:0] rx_words;
@@ -140,7 +184,7 @@ module sdl_fv_rrx
   sdl_rrx_ev_t              ev;
 
   logic                     unused_outputs;
-  assign unused_outputs = ^{frame_accepted, ack_rx, nack_rx, full_rx, bc_rx, fct_rx, ev};
+  assign unused_outputs = ^{frame_accepted, ack_rx, nack_rx, full_rx, bc_rx, ev};
 
   assign ack_sent = '{
           ack_d: ack_send_request && ack_req.d_pending,
@@ -157,7 +201,7 @@ module sdl_fv_rrx
       .rx_valid      (rx_valid),
       .rx_err        (rx_err),
       .link_up       (1'b1),
-      .dll_reset     (1'b0),
+      .dll_reset     (dll_reset),
       .link_restart  (link_restart),
       .frame_accepted(frame_accepted),
       .ack_rx        (ack_rx),
@@ -195,6 +239,9 @@ module sdl_fv_rrx
       nack_flight_q <= 1'b0;
       nack_flight_pol_q <= 1'b0;
       nack_flight_last_q <= '0;
+    end else if (dll_reset) begin
+      ack_flight_q  <= 1'b0;
+      nack_flight_q <= 1'b0;
     end else begin
       if (ack_sent.ack_d) begin
         ack_flight_q <= 1'b1;
@@ -223,7 +270,7 @@ module sdl_fv_rrx
   assign ack_distance = ack_flight_seq_q - base_number_before;
   assign nack_distance = nack_flight_last_q - base_number_before;
   assign held = s_next_q - s_base_q;
-  assign nack_flips = nack_arrives && nack_flight_pol_q != s_pol_q;
+  assign nack_flips = nack_arrives && nack_flight_pol_q != s_pol_q && !dll_reset;
 
   always_comb begin
     base_next = s_base_q;
@@ -247,6 +294,14 @@ module sdl_fv_rrx
       s_idle_open_q <= 1'b0;
       s_align_due_q <= 1'b0;
       s_crc_q <= '0;
+    end else if (dll_reset) begin
+      s_pol_q <= 1'b0;
+      s_base_q <= '0;
+      s_next_q <= '0;
+      s_cursor_q <= '0;
+      s_in_frame_q <= 1'b0;
+      s_idle_open_q <= 1'b0;
+      s_align_due_q <= 1'b0;
     end else if (nack_flips) begin
       s_base_q <= base_next;
       s_pol_q <= nack_flight_pol_q;
@@ -299,24 +354,56 @@ module sdl_fv_rrx
   end
 
   // DELIVERY CHECK
-  // Words leave in frame order from frame 0, each frame whole and once.
-  index_t d_index_q;
-  logic   d_position_q;
-  logic   delivery_ok;
+  // Data words and FCTs each leave in frame order from frame 0 of the link, each frame
+  // whole and once.
+  function automatic index_t next_of_kind(input index_t index, input logic fct);
+    index_t next;
+    next = index;
+    for (int k = 3; k >= 0; k--) begin
+      if (is_fct(index + index_t'(k)) == fct) begin
+        next = index + index_t'(k);
+      end
+    end
+    return next;
+  endfunction
 
-  assign delivery_ok = rxd_words[0] == sdl_word_t'({4'b0000, 32'({d_index_q, d_position_q})})
-      && rxd_vc == '0;
+  index_t d_index_q;  // no data frame before this one is still due
+  logic   d_position_q;
+  index_t d_expected;
+  logic   delivery_ok;
+  index_t f_index_q;  // no FCT frame before this one is still due
+  index_t f_expected;
+  logic   fct_ok;
+
+  assign d_expected = next_of_kind(d_index_q, 1'b0);
+  assign delivery_ok = fct_pattern_q != '1 && rxd_vc == '0
+      && rxd_words[0] == sdl_word_t'({4'b0000, stamp(
+      d_expected, d_position_q
+  )});
+  assign f_expected = next_of_kind(f_index_q, 1'b1);
+  assign fct_ok = fct_pattern_q != '0 && fct_rx.mult == MULT_W'(f_expected)
+      && fct_rx.vc == VC_W'({epoch_q, f_expected[INDEX_W-1:MULT_W]});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d_index_q <= '0;
       d_position_q <= 1'b0;
-    end else if (rxd_valid[0]) begin
-      if (32'(d_position_q) + 1 == 32'(frame_len(d_index_q))) begin
-        d_index_q <= d_index_q + index_t'(1);
-        d_position_q <= 1'b0;
-      end else begin
-        d_position_q <= 1'b1;
+      f_index_q <= '0;
+    end else if (dll_reset) begin
+      d_index_q <= '0;
+      d_position_q <= 1'b0;
+      f_index_q <= '0;
+    end else begin
+      if (rxd_valid[0]) begin
+        if (32'(d_position_q) + 1 == 32'(frame_len(d_expected))) begin
+          d_index_q <= d_expected + index_t'(1);
+          d_position_q <= 1'b0;
+        end else begin
+          d_position_q <= 1'b1;
+        end
+      end
+      if (fct_rx.valid) begin
+        f_index_q <= f_expected + index_t'(1);
       end
     end
   end
@@ -338,7 +425,7 @@ module sdl_fv_rrx
       quiet_q1 <= 1'b0;
     end else begin
       error_word_q1 <= rx_valid[0] && rx_err[0];
-      error_word_q2 <= error_word_q1;
+      error_word_q2 <= error_word_q1 && !dll_reset;
       quiet_q1 <= !episode_now;
     end
   end
@@ -348,11 +435,18 @@ module sdl_fv_rrx
 
   // CASES REACHED
   logic nack_seen_q;
+  logic reset_seen_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nack_seen_q <= 1'b0;
-    end else if (nack_flips) begin
-      nack_seen_q <= 1'b1;
+      nack_seen_q  <= 1'b0;
+      reset_seen_q <= 1'b0;
+    end else begin
+      if (nack_flips) begin
+        nack_seen_q <= 1'b1;
+      end
+      if (dll_reset) begin
+        reset_seen_q <= 1'b1;
+      end
     end
   end
 
@@ -373,19 +467,38 @@ module sdl_fv_rrx
   always_ff @(posedge clk) begin
     if (rst_n) begin
       p_delivery : assert (!rxd_valid[0] || delivery_ok);
+      p_fct : assert (!fct_rx.valid || fct_ok);
       p_nack_time : assert (!nack_check || ack_req.nack_pending);
     end
   end
 
-  always_ff @(posedge clk) begin
-    c_delivery : cover (rst_n && rxd_valid[0] && d_position_q);
-    c_nack_time : cover (rst_n && nack_check);
-    c_delivery_after_nack : cover (rst_n && rxd_valid[0] && nack_seen_q);
+  // A frame numbered again after the wrap
+  logic wrapped_data;
+  logic wrapped_fct;
+  assign wrapped_data = rxd_valid[0] && 32'(d_expected) >= 2 ** SEQ_BITS;
+  assign wrapped_fct  = fct_rx.valid && 32'(f_expected) >= 2 ** SEQ_BITS;
+
+  if (WRAP_COVERS) begin : g_wrap_covers
+    always_ff @(posedge clk) begin
+      c_wrap : cover (rst_n && (wrapped_data || wrapped_fct));
+    end
+  end else begin : g_covers
+    always_ff @(posedge clk) begin
+      c_delivery : cover (rst_n && rxd_valid[0] && d_position_q);
+      c_nack_time : cover (rst_n && nack_check);
+      c_delivery_after_nack : cover (rst_n && rxd_valid[0] && nack_seen_q);
+      c_fct : cover (rst_n && fct_rx.valid);
+      c_delivery_after_fct : cover (rst_n && rxd_valid[0] && d_expected != d_index_q);
+      c_delivery_after_reset : cover (rst_n && rxd_valid[0] && reset_seen_q);
+    end
   end
 `else
   // SIMULATION TWINS
   a_delivery :
   assert property (@(posedge clk) disable iff (!rst_n) rxd_valid[0] |-> delivery_ok);
+
+  a_fct :
+  assert property (@(posedge clk) disable iff (!rst_n) fct_rx.valid |-> fct_ok);
 
   a_nack_time :
   assert property (@(posedge clk) disable iff (!rst_n) nack_check |-> ack_req.nack_pending);
