@@ -209,76 +209,97 @@ module sdl_fv_sim;
   end
 
   // DATA RETRY PATH
-  logic       retry_dll_reset = 1'b0;
-  logic       retry_mask_change = 1'b0;
-  logic       retry_grant = 1'b0;
-  logic       retry_grant_vc = 1'b0;
-  logic       retry_grant_long = 1'b0;
-  logic       retry_fct = 1'b0;
-  logic       retry_fct_vc = 1'b0;
-  logic [1:0] retry_fct_mult = '0;
-  logic       retry_word_avail = 1'b0;
-  logic [1:0] retry_word_data = '0;
-  logic       retry_slot_cut = 1'b0;
-  logic [1:0] retry_slot_mask = '0;
-  logic       retry_nack = 1'b0;
-  logic       retry_nack_pol = 1'b0;
-  logic [2:0] retry_nack_offset = '0;
-  logic       retry_ack = 1'b0;
-  logic       retry_ack_space = 1'b0;
-  logic [2:0] retry_ack_offset = '0;
-  logic       retry_load = 1'b0;
-  logic       retry_take_word = 1'b0;
-  logic       retry_b_busy = 1'b0;
+  // The proof sizes: 3-bit numbers with a window of 3, and 2-bit numbers with a window of 1.
+  localparam int unsigned RETRY_SEQ_BITS[2] = '{3, 2};
+  localparam int unsigned RETRY_WINDOW[2] = '{3, 1};
+  localparam int unsigned RETRY_DESCRIPTORS[2] = '{4, 2};
 
-  sdl_fv_retry u_retry (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .dll_reset          (retry_dll_reset),
-      .mask_change_request(retry_mask_change),
-      .grant_request      (retry_grant),
-      .grant_vc           (retry_grant_vc),
-      .grant_long         (retry_grant_long),
-      .fct_request        (retry_fct),
-      .fct_vc             (retry_fct_vc),
-      .fct_mult           (retry_fct_mult),
-      .word_avail         (retry_word_avail),
-      .word_data          (retry_word_data),
-      .slot_cut           (retry_slot_cut),
-      .slot_mask          (retry_slot_mask),
-      .nack_request       (retry_nack),
-      .nack_pol           (retry_nack_pol),
-      .nack_offset        (retry_nack_offset),
-      .ack_request        (retry_ack),
-      .ack_space          (retry_ack_space),
-      .ack_offset         (retry_ack_offset),
-      .load_request       (retry_load),
-      .word_request       (retry_take_word),
-      .b_busy             (retry_b_busy)
-  );
+  for (genvar r = 0; r < 2; r++) begin : g_retry
+    localparam int unsigned SEQ_BITS = RETRY_SEQ_BITS[r];
 
-  always @(negedge clk) begin
-    retry_dll_reset   <= chance(3000);
-    retry_mask_change <= chance(400);
-    retry_grant       <= chance(2);
-    retry_grant_vc    <= chance(2);
-    retry_grant_long  <= chance(2);
-    retry_fct         <= chance(6);
-    retry_fct_vc      <= chance(2);
-    retry_fct_mult    <= 2'($urandom);
-    retry_word_avail  <= !chance(4);
-    retry_word_data   <= 2'($urandom);
-    retry_slot_cut    <= chance(50);
-    retry_slot_mask   <= 2'($urandom);
-    retry_nack        <= chance(40);
-    retry_nack_pol    <= chance(2);
-    retry_nack_offset <= 3'($urandom);
-    retry_ack         <= chance(8);
-    retry_ack_space   <= chance(8);
-    retry_ack_offset  <= 3'($urandom);
-    retry_load        <= !chance(5);
-    retry_take_word   <= !chance(5);
-    retry_b_busy      <= chance(10);
+    logic                dll_reset = 1'b0;
+    logic                mask_change = 1'b0;
+    logic                grant = 1'b0;
+    logic                grant_vc = 1'b0;
+    logic                grant_long = 1'b0;
+    logic                fct = 1'b0;
+    logic                fct_vc = 1'b0;
+    logic [         1:0] fct_mult = '0;
+    logic                word_avail = 1'b0;
+    logic [         1:0] word_data = '0;
+    logic                slot_cut = 1'b0;
+    logic [         1:0] slot_mask = '0;
+    logic                nack = 1'b0;
+    logic                nack_pol = 1'b0;
+    logic [SEQ_BITS-1:0] nack_offset = '0;
+    logic                ack = 1'b0;
+    logic                ack_space = 1'b0;
+    logic [SEQ_BITS-1:0] ack_offset = '0;
+    logic                load = 1'b0;
+    logic                take_word = 1'b0;
+    logic                b_busy = 1'b0;
+    logic [SEQ_BITS-1:0] track_seq = '0;
+    logic                track_position = 1'b0;
+
+    sdl_fv_retry #(
+        .SEQ_BITS    (SEQ_BITS),
+        .D_WINDOW    (RETRY_WINDOW[r]),
+        .DESC_ENTRIES(RETRY_DESCRIPTORS[r])
+    ) u_retry (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .dll_reset          (dll_reset),
+        .mask_change_request(mask_change),
+        .grant_request      (grant),
+        .grant_vc           (grant_vc),
+        .grant_long         (grant_long),
+        .fct_request        (fct),
+        .fct_vc             (fct_vc),
+        .fct_mult           (fct_mult),
+        .word_avail         (word_avail),
+        .word_data          (word_data),
+        .slot_cut           (slot_cut),
+        .slot_mask          (slot_mask),
+        .nack_request       (nack),
+        .nack_pol           (nack_pol),
+        .nack_offset        (nack_offset),
+        .ack_request        (ack),
+        .ack_space          (ack_space),
+        .ack_offset         (ack_offset),
+        .load_request       (load),
+        .word_request       (take_word),
+        .b_busy             (b_busy),
+        .track_seq          (track_seq),
+        .track_position     (track_position)
+    );
+
+    // The tracked word is taken at each reset and DLL reset, so it changes every few
+    // thousand cycles.
+    always @(negedge clk) begin
+      dll_reset      <= chance(3000);
+      mask_change    <= chance(400);
+      grant          <= chance(2);
+      grant_vc       <= chance(2);
+      grant_long     <= chance(2);
+      fct            <= chance(6);
+      fct_vc         <= chance(2);
+      fct_mult       <= 2'($urandom);
+      word_avail     <= !chance(4);
+      word_data      <= 2'($urandom);
+      slot_cut       <= chance(50);
+      slot_mask      <= 2'($urandom);
+      nack           <= chance(40);
+      nack_pol       <= chance(2);
+      nack_offset    <= SEQ_BITS'($urandom);
+      ack            <= chance(8);
+      ack_space      <= chance(8);
+      ack_offset     <= SEQ_BITS'($urandom);
+      load           <= !chance(5);
+      take_word      <= !chance(5);
+      b_busy         <= chance(10);
+      track_seq      <= SEQ_BITS'($urandom);
+      track_position <= chance(2);
+    end
   end
 
   // RECEIVE DELIVERY
@@ -294,10 +315,16 @@ module sdl_fv_sim;
   logic rrx_nack_send = 1'b0;
   logic rrx_ack_deliver = 1'b0;
   logic rrx_nack_deliver = 1'b0;
+  logic rrx_dll_reset = 1'b0;
+  logic [3:0] rrx_fct_pattern = '0;
+  logic [3:0] rrx_long_pattern = '0;
 
   sdl_fv_rrx u_rrx (
       .clk               (clk),
       .rst_n             (rst_n),
+      .dll_reset         (rrx_dll_reset),
+      .fct_pattern       (rrx_fct_pattern),
+      .long_pattern      (rrx_long_pattern),
       .send_request      (rrx_send),
       .new_frame_request (rrx_new_frame),
       .idle_frame_request(rrx_idle_frame),
@@ -325,6 +352,9 @@ module sdl_fv_sim;
     rrx_nack_send    <= chance(4);
     rrx_ack_deliver  <= chance(3);
     rrx_nack_deliver <= chance(3);
+    rrx_dll_reset    <= chance(4000);
+    rrx_fct_pattern  <= 4'($urandom) & 4'($urandom);
+    rrx_long_pattern <= 4'($urandom);
   end
 
   // RUN
@@ -333,21 +363,37 @@ module sdl_fv_sim;
   int unsigned deskew_checked;
   int unsigned eb_checked[2];
   int unsigned mac_takes;
-  int unsigned retry_checked;
-  int unsigned retry_resent;
-  int unsigned retry_second;
+  int unsigned retry_checked[2];
+  int unsigned retry_resent[2];
+  int unsigned retry_tracked[2];
+  int unsigned retry_second[2];
+  int unsigned retry_after_reuse[2];
   int unsigned rrx_delivered;
+  int unsigned rrx_fct;
+  int unsigned rrx_after_reset;
   int unsigned rrx_nack_checked;
 
   always @(posedge clk) begin
     if (rst_n) begin
       deskew_checked <= deskew_checked + 32'(u_deskew.first_out) + 32'(u_deskew.second_out);
       mac_takes <= mac_takes + 32'(u_mac.take);
-      retry_checked <= retry_checked + 32'(u_retry.resent_payload);
-      retry_resent <= retry_resent + 32'(u_retry.resent_start);
-      retry_second <= retry_second + 32'(u_retry.nack_in_resend);
       rrx_delivered <= rrx_delivered + 32'(u_rrx.rxd_valid[0]);
+      rrx_fct <= rrx_fct + 32'(u_rrx.fct_rx.valid);
+      rrx_after_reset <= rrx_after_reset + 32'(u_rrx.rxd_valid[0] && u_rrx.reset_seen_q);
       rrx_nack_checked <= rrx_nack_checked + 32'(u_rrx.nack_check);
+    end
+  end
+
+  for (genvar r = 0; r < 2; r++) begin : g_retry_count
+    always @(posedge clk) begin
+      if (rst_n) begin
+        retry_checked[r] <= retry_checked[r] + 32'(g_retry[r].u_retry.resent_payload);
+        retry_resent[r] <= retry_resent[r] + 32'(g_retry[r].u_retry.resent_start);
+        retry_tracked[r] <= retry_tracked[r] + 32'(g_retry[r].u_retry.resent_tracked);
+        retry_second[r] <= retry_second[r] + 32'(g_retry[r].u_retry.nack_in_resend);
+        retry_after_reuse[r] <= retry_after_reuse[r]
+            + 32'(g_retry[r].u_retry.resent_start && g_retry[r].u_retry.reused_q);
+      end
     end
   end
 
@@ -368,10 +414,14 @@ module sdl_fv_sim;
     deskew_checked = 0;
     eb_checked = '{0, 0};
     mac_takes = 0;
-    retry_checked = 0;
-    retry_resent = 0;
-    retry_second = 0;
+    retry_checked = '{0, 0};
+    retry_resent = '{0, 0};
+    retry_tracked = '{0, 0};
+    retry_second = '{0, 0};
+    retry_after_reuse = '{0, 0};
     rrx_delivered = 0;
+    rrx_fct = 0;
+    rrx_after_reset = 0;
     rrx_nack_checked = 0;
     resets = 0;
 
@@ -389,13 +439,23 @@ module sdl_fv_sim;
 
     $display("deskew words checked %0d, elastic buffer words checked %0d and %0d, MAC takes %0d",
              deskew_checked, eb_checked[0], eb_checked[1], mac_takes);
-    $display("retry frames resent %0d, words resent %0d, NACKs during a resend after a wrap %0d",
-             retry_resent, retry_checked, retry_second);
-    $display("receive words delivered %0d, NACK times checked %0d, resets %0d", rrx_delivered,
-             rrx_nack_checked, resets);
+    for (int r = 0; r < 2; r++) begin
+      $display("retry at %0d-bit numbers: frames resent %0d, %0d of them after a wrap",
+               RETRY_SEQ_BITS[r], retry_resent[r], retry_after_reuse[r]);
+      $display("retry at %0d-bit numbers: words resent %0d, %0d checked against the tracked word",
+               RETRY_SEQ_BITS[r], retry_checked[r], retry_tracked[r]);
+      $display("retry at %0d-bit numbers: NACKs during a resend after a wrap %0d",
+               RETRY_SEQ_BITS[r], retry_second[r]);
+    end
+    $display(
+        "receive words delivered %0d, FCTs delivered %0d, words delivered after a DLL reset %0d",
+        rrx_delivered, rrx_fct, rrx_after_reset);
+    $display("receive NACK times checked %0d, resets %0d", rrx_nack_checked, resets);
     if (deskew_checked < 1000 || eb_checked[0] < 1000 || eb_checked[1] < 1000 || mac_takes < 1000
-        || retry_resent < 1000 || retry_checked < 1000 || retry_second < 100
-        || rrx_delivered < 1000 || rrx_nack_checked < 100) begin
+        || retry_resent[0] < 1000 || retry_checked[0] < 1000 || retry_tracked[0] < 100
+        || retry_second[0] < 100 || retry_resent[1] < 1000 || retry_checked[1] < 1000
+        || retry_tracked[1] < 100 || retry_after_reuse[1] < 100 || rrx_delivered < 1000
+        || rrx_fct < 100 || rrx_after_reset < 100 || rrx_nack_checked < 100) begin
       $display("FAIL sdl_fv_sim %0d: too few checks", seed);
     end else begin
       $display("PASS sdl_fv_sim %0d", seed);
