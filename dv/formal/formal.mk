@@ -3,13 +3,18 @@
 # it is written for. Yosys does not accept the implication assertions at the end of the
 # RTL modules, so the proofs define SDL_FORMAL, which leaves out those blocks and nothing
 # else. The RAM wrappers keep their behavioral models, because SYNTHESIS is not set.
-FORMAL_PROOFS := deskew eb eb_two_clocks mac retry rrx \
-  deskew_cover eb_cover eb_two_clocks_cover mac_cover retry_cover rrx_cover
+# make formal-deep runs the retry proof past the second resent payload word and the
+# unbounded retry proof at 2-bit numbers, which take minutes, so they stay outside CI.
+# Proofs run FORMAL_JOBS at a time, the longest first.
+FORMAL_PROOFS := retry_wrap rrx_wrap rrx_wrap_cover rrx retry deskew eb eb_two_clocks mac \
+  deskew_cover eb_cover eb_two_clocks_cover mac_cover retry_cover retry_wrap_cover rrx_cover
+FORMAL_DEEP_PROOFS := retry_wrap_prove retry_deep retry_deep_cover
 FORMAL_DIR := $(BUILD)/formal
+FORMAL_JOBS ?= $(JOBS)
 FORMAL_SIM_SEEDS := 1 2 3
 SBY ?= sby
 
-.PHONY: formal formal-guards formal-proofs formal-sim
+.PHONY: formal formal-guards formal-proofs formal-deep formal-sim
 
 formal: formal-guards formal-proofs formal-sim
 
@@ -17,18 +22,25 @@ formal: formal-guards formal-proofs formal-sim
 formal-guards:
 	@python3 dv/formal/check_guards.py rtl/*.sv
 
+# RUN PROOFS
+# One proof, named by $$0 of the shell that xargs starts. The status file holds PASS only
+# when the proof or cover check passed.
+formal_one = start=$$(date +%s); \
+	SDL_FORMAL_RTL=$(abspath rtl) $(SBY) -f -d $(FORMAL_DIR)/$$0 dv/formal/$$0.sby \
+	  > $(FORMAL_DIR)/$$0.log 2>&1; \
+	status=ERROR; [ -f $(FORMAL_DIR)/$$0/status ] && read status rest < $(FORMAL_DIR)/$$0/status; \
+	echo "formal $$0: $$status in $$(( $$(date +%s) - start )) s"; \
+	if [ "$$status" != PASS ]; then tail -20 $(FORMAL_DIR)/$$0.log; exit 1; fi
+
+formal_run = mkdir -p $(FORMAL_DIR); \
+	printf '%s\n' $(1) | xargs -P $(FORMAL_JOBS) -n 1 sh -c '$(formal_one)' \
+	  || { echo "formal: a proof failed or was undecided, see the lines above"; exit 1; }
+
 formal-proofs: formal-guards
-	@mkdir -p $(FORMAL_DIR)
-	@failed=""; \
-	for p in $(FORMAL_PROOFS); do \
-	  start=$$(date +%s); \
-	  SDL_FORMAL_RTL=$(abspath rtl) $(SBY) -f -d $(FORMAL_DIR)/$$p dv/formal/$$p.sby \
-	    > $(FORMAL_DIR)/$$p.log 2>&1; \
-	  status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$$p/status 2>/dev/null); \
-	  echo "formal $$p: $${status:-ERROR} in $$(( $$(date +%s) - start )) s"; \
-	  if [ "$$status" != PASS ]; then failed="$$failed $$p"; tail -20 $(FORMAL_DIR)/$$p.log; fi; \
-	done; \
-	if [ -n "$$failed" ]; then echo "formal: failed or undecided:$$failed"; exit 1; fi
+	@$(call formal_run,$(FORMAL_PROOFS))
+
+formal-deep: formal-guards
+	@$(call formal_run,$(FORMAL_DEEP_PROOFS))
 
 # The harnesses again in Verilator with random stimulus, which runs the simulation twins of
 # the proof properties and the RTL assertions.
@@ -41,6 +53,6 @@ $(BUILD)/tb_formal/Vsdl_fv_sim: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/formal/
 formal-sim: $(BUILD)/tb_formal/Vsdl_fv_sim
 	@for s in $(FORMAL_SIM_SEEDS); do \
 	  $(BUILD)/tb_formal/Vsdl_fv_sim +SEED=$$s > $(BUILD)/tb_formal/run_$$s.log 2>&1; \
-	  grep "checked\|resent\|^PASS\|^FAIL\|Error" $(BUILD)/tb_formal/run_$$s.log; \
+	  grep "checked\|resent\|delivered\|^PASS\|^FAIL\|Error" $(BUILD)/tb_formal/run_$$s.log; \
 	  grep -q "^PASS sdl_fv_sim" $(BUILD)/tb_formal/run_$$s.log || exit 1; \
 	done

@@ -1,0 +1,14 @@
+[options]
+mode cover
+depth 15
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --no-synthesis-define -D FORMAL -D SDL_FORMAL -F rtl/sdl.f sdl_fv_retry.sv --top sdl_fv_retry -G SEQ_BITS=2 -G D_WINDOW=1 -G DESC_ENTRIES=2 -G WRAP_COVERS=1
+prep -top sdl_fv_retry
+
+[files]
+rtl $SDL_FORMAL_RTL
+dv/formal/sdl_fv_retry.sv
