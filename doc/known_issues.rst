@@ -110,19 +110,27 @@ Not yet tested
   (``dv/coverage/exclusions.tsv``).
 - The proofs of the retry path (``retry`` on ``sdl_rtx_frame`` with ``sdl_rtx_retry``,
   ``rrx`` on ``sdl_rrx``, ``make formal``) are bounded at 12 and 15 cycles at 3-bit
-  numbers. Neither bound reaches a wrap of the numbers (about 24 cycles), ``retry``
-  checks only the first payload word of a resent frame (a word fetch fault that spares
-  the first word survives it, see :doc:`verification`), and it reaches a second NACK
-  during a resend only with short frames, so these cases are shown by the random
-  simulation twins only. Each further cycle doubles the run time, ``abc
-  pdr`` gave no result in 25 minutes on ``retry``, and the invariants that k-induction
-  would need (retry RAM and descriptors against the model) are not written.
+  numbers, which reach no wrap (about 24 cycles). At 2-bit numbers ``retry_wrap`` (D
+  window 1, 15 cycles) and ``rrx_wrap`` (16 cycles) reach a wrap, a new frame taking
+  number 0 again at step 14 and a delivery after the wrap at step 15, but not a resend or
+  NACK across it. A resend after the wrap first comes at step 19, and the bounded check
+  of ``retry_wrap`` reached 16 cycles in 163 s with each cycle doubling the time, so 20
+  cycles would take about 45 minutes. ``abc pdr`` proved the 2-bit retry harness without
+  a bound in 668 s (``retry_wrap_prove``), which covers a resend across the wrap at that
+  size, but it runs in ``make formal-deep`` only, outside CI. The invariants that
+  k-induction would need at 3-bit numbers (retry RAM and descriptors against the model)
+  are not written, and ``sdl_rrx`` has no unbounded proof. The second payload
+  word of a resent frame is reached only by ``retry_deep`` of ``make formal-deep`` (14
+  cycles, 135 s), which is not part of CI, and a second NACK during a resend only with
+  short frames. These cases are shown by the random simulation twins.
 - ``make formal`` took 20 minutes 39 seconds on the loaded machine with 189 seconds of
   CPU time. It has not been timed on an idle machine with two cores, so the aim of 8
   minutes for it is not yet shown.
-- ``rrx`` drives data frames only (no broadcasts, FCT frames or ``dll_reset``), and proves
-  the NACK request two cycles after an error word. The third cycle, the NACK word loaded
-  by ``sdl_rtx``, is checked by ``retry_timing`` of ``make test-dll``, not proved.
+- ``rrx`` drives data and FCT frames and ``dll_reset``, but no broadcasts (space B, the
+  broadcast holding buffer, ``bc_exit``), no fall of ``link_up`` and no received ACK, NACK
+  or FULL words, which stay unproved. It proves the NACK request two cycles after an
+  error word. The third cycle, the NACK word loaded by ``sdl_rtx``, is checked by
+  ``retry_timing`` of ``make test-dll``, not proved.
 - The two-clock elastic buffer proof assumes equal clock frequencies and moves the
   synchronized pointers as whole words, so it covers neither a frequency offset nor bit
   skew.

@@ -1321,10 +1321,12 @@ a proof. Faults planted in copies made it fail: an ``assign`` to a register of
 ``sdl_rtx_retry`` inside its block, and an ``always_ff`` assignment to a register of
 ``sdl_rtx_frame`` together with an instance of ``sdl_sync`` inside its block.
 
-The proofs of the retry path run the RTL at a small size. The sequence width, the D
+The proofs of the retry path run the RTL at small sizes. The sequence width, the D
 window, the descriptor count and the broadcast window are fields of ``sdl_cfg_t``
 (``seq_w``, ``d_window``, ``desc_entries``, ``b_window``), which both builds set to 7, 63,
-64 and 4, and the data retry buffer is ``retry_words`` as before.
+64 and 4, and the data retry buffer is ``retry_words`` as before. ``sdl_rtx`` takes at
+most 2 ** (``seq_w`` - 1) descriptors and a D window below that, so at 2-bit numbers the
+D window is 1.
 
 .. list-table::
    :header-rows: 1
@@ -1365,15 +1367,37 @@ window, the descriptor count and the broadcast window are fields of ``sdl_cfg_t`
      - see `Retry path`_
      - BMC, 12 cycles
      - no failure within 12 cycles
+   * - ``retry_wrap``
+     - as ``retry``, with 2-bit numbers, D window 1 and 2 descriptors
+     - as ``retry``
+     - BMC, 15 cycles
+     - no failure within 15 cycles
+   * - ``retry_deep`` (``make formal-deep``, not in CI)
+     - as ``retry``
+     - as ``retry``
+     - BMC, 14 cycles
+     - no failure within 14 cycles
+   * - ``retry_wrap_prove`` (``make formal-deep``, not in CI)
+     - as ``retry_wrap``
+     - as ``retry``
+     - PDR
+     - proved
    * - ``rrx``
      - ``sdl_rrx`` whole, one word per cycle, 3-bit numbers, data frames of 1 or 2 words
+       and FCT frames, ``dll_reset``
      - see `Receive delivery`_
      - BMC, 15 cycles
      - no failure within 15 cycles
+   * - ``rrx_wrap``
+     - as ``rrx``, with 2-bit numbers
+     - as ``rrx``
+     - BMC, 16 cycles
+     - no failure within 16 cycles
 
-``make formal-proofs`` also runs one cover check per harness (``deskew_cover``,
-``eb_cover``, ``eb_two_clocks_cover``, ``mac_cover``, ``retry_cover`` and
-``rrx_cover``), which fails unless the harness reaches its case under its rules: the
+``make formal-proofs`` also runs one cover check per harness and size (``deskew_cover``,
+``eb_cover``, ``eb_two_clocks_cover``, ``mac_cover``, ``retry_cover``,
+``retry_wrap_cover``, ``rrx_cover`` and ``rrx_wrap_cover``), and ``make formal-deep`` runs
+``retry_deep_cover``. Each fails unless the harness reaches its case under its rules: the
 second tracked word leaving a full FIFO, a tracked entry leaving after the storage address
 has wrapped (step 50 with two clocks), a take of all the remaining credit, and for the
 retry path the cases listed with each proof below.
@@ -1385,10 +1409,13 @@ The ``retry`` harness (``dv/formal/sdl_fv_retry.sv``) wires the RTL's own frame 
 and data retry buffer as ``sdl_rtx`` does, and watches the main words that the beat
 assembly loads. Its model, written from :doc:`rtx`, keeps the polarity, the next D
 number, the acknowledged number and every frame of the window as it was first sent
-(kind, VC, FCT multiplier, length and payload words). It applies ACK and NACK release by
-the rules of the specification, rolls back a first transmission cut by an abort, and after
-an abort expects the resend from the acknowledged number plus one. In every cycle these
-hold for the loaded main word:
+(kind, VC, FCT multiplier and length). Of the payload it keeps one word, the tracked
+word, named by a frame number and a word position that the harness takes from free inputs
+at every reset and DLL reset. The solver may choose any number and position, so a proof
+covers every payload word of every frame without storing them all. The model applies ACK
+and NACK release by the rules of the specification, rolls back a first transmission cut
+by an abort, and after an abort expects the resend from the acknowledged number plus one.
+In every cycle these hold for the loaded main word:
 
 - start words come only between frames, and payload words and END only inside a data
   frame of at most its granted length (``p_framing``);
@@ -1400,74 +1427,127 @@ hold for the loaded main word:
   may still come, in order. No frame is sent twice in one resend and none is skipped
   unless acknowledged (``p_number``);
 - a resent start word repeats the kind, VC and multiplier of the first transmission
-  (``p_resend_header``), each resent payload word repeats the first one (``p_resent_word``,
-  K flags and the low 16 bits, the rest being the END's CRC field in the same mux), and a
-  resent data frame ends after exactly as many words as the first (``p_resent_length``);
+  (``p_resend_header``). Every resent payload word has clear K flags and bits 15 to 2,
+  as sent, and the tracked word repeats its first transmission in bits 1 and 0
+  (``p_resent_word``). The upper 16 bits are the END's CRC field in the same mux and are
+  not compared. A resent data frame ends after exactly as many words as the first
+  (``p_resent_length``);
 - an idle frame carries the polarity and the last D number taken, and never starts while
   frames are left to resend (``p_idle``);
 - END follows at least one payload word (``p_end_crc``). With the harness parameter
   ``CHECK_CRC`` it also compares the CRC-16 of every END, which we leave off in
   ``make formal`` because it makes each step several times slower.
 
-``retry_cover`` reaches, within 12 cycles, a resent payload word checked against the
-first transmission (step 11), a resent frame after an ACK overtook the resend (step 7)
-and a resent frame after a second NACK of the other polarity arrived during a resend
-(step 8).
+``retry_cover`` reaches, within 12 cycles, a resent payload word compared with the
+tracked word (step 11), a resent frame after an ACK overtook the resend (step 7) and a
+resent frame after a second NACK of the other polarity arrived during a resend (step 8).
+``retry_deep_cover`` reaches the second payload word of a resent frame compared with the
+tracked word (step 13), and ``retry_wrap_cover`` a new frame that takes number 0 again
+after number 3 (step 14).
 
-The proof is bounded at 12 cycles (steps 0 to 11), which covers the first payload word of
-a resent data frame and a second NACK during a resend, but not the second payload word of
-a resent frame and not a wrap of the 3-bit numbers, which needs at least 8 frames (about
-24 cycles) before the NACK. Each further cycle of the bounded check took about twice as
-long as the one before (step 10 took 75 s, step 11 about 3.5 minutes and step 12 about
-6.5 minutes on the loaded machine), so a bound past the wrap does not fit the CI time. ``abc pdr`` ran for about 25 minutes
-on the loaded machine without a result and was stopped, and we have not written the
-invariants that k-induction would need (the retry RAM and descriptor contents against the
-model's table). The simulation twin covers the wrap and second NACKs by random
-stimulus (below).
+``retry`` is bounded at 12 cycles (steps 0 to 11) in ``make formal``. That bound covers
+the first payload word of a resent data frame and a second NACK during a resend, but not
+the second payload word of a resent frame, which comes at step 13 at the earliest.
+``make formal-deep`` runs the same harness to 14 cycles (``retry_deep``), which took
+135 s of one core while other jobs ran on the other cores, and catches a word fetch fault
+that spares the first word (see `Faults that the proofs catch`_). Each further cycle
+takes about twice as long as the one before (steps 10 to 13 took 6, 15, 33 and 72 s), so
+we keep the deeper bound out of CI.
+
+Wrap of the numbers
+~~~~~~~~~~~~~~~~~~~
+
+At 3-bit numbers a wrap needs at least 8 frames (about 24 cycles), far past the bounds
+above. We made two attempts to get a wrap into a proof:
+
+- Smaller numbers. ``retry_wrap`` and ``rrx_wrap`` run the same harnesses at 2-bit
+  numbers. With a D window of 1 every frame waits for its ACK, and the shortest way
+  round the numbers is four FCT frames, so a new frame takes number 0 again at step 14.
+  ``retry_wrap`` is bounded at 15 cycles, which holds that wrap. A resend after the wrap
+  first comes at step 19 (``c_resend_after_wrap`` in a cover check of 20 steps, 60 s).
+  The bounded check reached 16 cycles in 163 s of solver time, each step about twice the
+  one before (steps 12 to 15 took 11, 24, 38 and 78 s), and was stopped there, because 20
+  cycles would take about 45 minutes at that rate. In ``rrx_wrap`` the sender model may
+  keep 2 frames unacknowledged, which the duplicate range of 2 at 2-bit numbers allows,
+  and a frame numbered after the wrap is delivered at step 15. ``rrx_wrap`` is bounded at
+  16 cycles (64 s). A delivery after both a wrap and a NACK was not reached within 18
+  steps.
+- An unbounded proof. ``abc pdr`` on the ``retry_wrap`` harness proved every property of
+  ``retry`` at 2-bit numbers, D window 1 and 2 descriptors in 668 s on one core
+  (``retry_wrap_prove`` in ``make formal-deep``). The proof holds for runs of any
+  length, so at that size it covers the wrap, resends and second NACKs across it and
+  every resent payload word. The same engine had run for 25 minutes on the 3-bit harness
+  without a result.
+
+So the retry path is proved without a bound at 2-bit numbers, outside CI, and both units
+meet a wrap inside the bounded proofs of ``make formal``. At 3-bit numbers, and in
+``sdl_rrx`` at any size, a resend, a NACK or a duplicate across the wrap is shown only by
+the simulation twins (below). We have not tried PDR on ``rrx_wrap``, and the invariants
+that k-induction would need on the 3-bit retry harness (the retry RAM and the descriptors
+against the model's table) are not written.
 
 Receive delivery
 ~~~~~~~~~~~~~~~~
 
 The ``rrx`` harness (``dv/formal/sdl_fv_rrx.sv``) drives the whole ``sdl_rrx`` from a
-go-back-N sender model. Frame i of the sender carries number i modulo 8 and 1 + (i mod 2)
-payload words, each stamped with i and its position. The sender keeps at most 3 frames
-unacknowledged, sends an idle frame with its last number when it has nothing to send,
-and after a NACK of the other polarity sends the abort ALIGN word and resends from the
-frame after the NACK's number. At any time it may also rewind as at a mask change, with
-the abort ALIGN word and a resend from its oldest unacknowledged frame in the same
-polarity, so the receiver sees frames it already has. The line may turn any word into an error word (``rx_err``),
-lose any word, and give any END a wrong CRC, in any cycle. ``link_restart`` is free. The
-receiver's ACK and NACK requests are sent back when pending at free times, and each waits
-in a one-word slot until it is delivered to the sender or overwritten, so ACKs and NACKs
-are delayed and lost freely. The properties are:
+go-back-N sender model. Frame i of the sender carries number i modulo the number space.
+Whether it is an FCT frame or a data frame, and whether a data frame has 1 or 2 payload
+words, follows i modulo 4 in a pattern that the harness takes from free inputs at every
+reset and DLL reset. Each payload word is stamped with i, its position and an epoch bit
+that changes at every DLL reset, and an FCT carries i and the epoch bit in its VC and
+multiplier fields. The sender keeps at most 3 frames unacknowledged (2 at 2-bit numbers),
+sends an idle frame with its last number when it has nothing to send, and after a NACK of
+the other polarity sends the abort ALIGN word and resends from the frame after the NACK's
+number. At any time it may also rewind as at a mask change, with the abort ALIGN word and
+a resend from its oldest unacknowledged frame in the same polarity, so the receiver sees
+frames it already has. ``dll_reset`` is free. With it the sender starts again from frame 0
+and polarity 0, sends nothing in that cycle, and the ACK and NACK words on their way back
+are lost. The line may turn any word into an error word (``rx_err``), lose any word, and
+give any END a wrong CRC, in any cycle. ``link_restart`` is free. The receiver's ACK and
+NACK requests are sent back when pending at free times, and each waits in a one-word slot
+until it is delivered to the sender or overwritten, so ACKs and NACKs are delayed and lost
+freely. The properties are:
 
-- every word on ``rxd_words`` is the next word of the frame stream from frame 0, so each
-  frame is delivered at most once, whole and in order, and no number is skipped
+- every word on ``rxd_words`` is the next data word of the frame stream since the last
+  reset or DLL reset, so each data frame is delivered at most once, whole and in order,
+  no number is skipped and no word of the old link comes out after a DLL reset
   (``p_delivery``);
-- an error word that reaches ``sdl_rrx`` while no retry episode is under way sets
-  ``ack_req.nack_pending`` two cycles later (``p_nack_time``). ``sdl_rtx`` loads the NACK
-  word in that cycle when its output stage has room, no broadcast frame is open, no ALIGN
-  word of its own resend is due and 16 words have passed since its last NACK, as
-  :doc:`rtx` states, which gives the 3 cycles of the specification. That last step is not
-  part of this proof. ``retry_timing`` of ``make test-dll`` measures it.
+- every FCT on ``fct_rx`` is the next FCT frame of the same stream (``p_fct``);
+- an error word that reaches ``sdl_rrx`` while no retry episode is under way, and is not
+  followed by ``dll_reset`` in the next cycle, sets ``ack_req.nack_pending`` two cycles
+  later (``p_nack_time``). ``sdl_rtx`` loads the NACK word in that cycle when its output
+  stage has room, no broadcast frame is open, no ALIGN word of its own resend is due and
+  16 words have passed since its last NACK, as :doc:`rtx` states, which gives the 3
+  cycles of the specification. That last step is not part of this proof.
+  ``retry_timing`` of ``make test-dll`` measures it.
 
 The premise of ``p_nack_time`` reads the episode flag of ``sdl_rrx_seq`` by hierarchical
-name. Broadcasts, FCT frames and ``dll_reset`` are not driven, and no word is corrupted
-into another valid word, because the solver would then forge a matching CRC.
-``rrx_cover`` reaches the NACK case (step 4), a delivery of a second payload word
-(step 12) and a delivery after the sender has taken a NACK and resent (step 12), all
-within the bound of 15 cycles. The bound does not reach a wrap of the numbers (8 frames,
-about 24 cycles), and it grows as ``retry`` does (14 cycles in 26 s, 15 in 57 s, 16 in
-155 s on the loaded machine).
+name. These stay unproved in ``sdl_rrx``:
 
-In one run of ``make formal`` from an empty build folder, on a machine whose 8 cores
-were loaded about four times over by other work (load average about 30), the proofs took
-106, 19, 56, 78, 311 and 128 seconds in the order of the table, the cover checks 7, 9,
-29, 12, 175 and 55 seconds, and the whole target with the simulation twins 20 minutes 39
-seconds. Its processes used 189 seconds of CPU time in all (``/usr/bin/time``, children
-included), most of it in one process at a time, so on an idle machine we expect about
-four minutes. We have not timed the target on an idle machine with two cores, against
-the aim of 8 minutes. ``retry`` and ``retry_cover`` take most of it.
+- broadcasts: the SBF frames of space B, their nesting inside a data frame, the
+  broadcast holding buffer, ``bc_rx``, ``bc_exit`` and the B numbers of ACKs and idle
+  frames (``bc_exit`` is held low and no SBF is sent);
+- a fall of ``link_up``, which is held high;
+- ACK, NACK and FULL words arriving on the receive stream, and ``ack_rx``, ``nack_rx``
+  and ``full_rx``;
+- a word corrupted into another valid word, because the solver would then forge a
+  matching CRC.
+
+``rrx_cover`` reaches, within 15 cycles, the NACK case (step 4), an FCT delivered
+(step 5), a delivery after a DLL reset (step 8), a second payload word delivered
+(step 9), a data frame delivered after an FCT frame (step 9) and a delivery after the
+sender has taken a NACK and resent (step 12). ``rrx`` took 33 s for 15 cycles.
+
+``make formal`` runs ``FORMAL_JOBS`` proofs at a time (``JOBS``, 2 by default), the
+longest first. In one run from an empty build folder on one core (``taskset``,
+``FORMAL_JOBS=1`` and ``JOBS=1``, so one proof at a time) while other jobs used the other
+cores, the proofs took 24 s (``retry``), 107 s (``retry_wrap``), 42 s (``rrx``), 76 s
+(``rrx_wrap``) and 27 s for the other four together, the cover checks 92 s in all (49 s of
+it ``rrx_wrap_cover``), and the whole target with the Verilator build and the simulation
+twins 6 minutes 59 seconds. That is 368 s of proofs, so on two cores we expect the proofs
+to take about 3 minutes, but ``make formal`` has not been timed on two cores. ``make
+formal-deep`` is not part of CI. Its parts took 671 s (``retry_wrap_prove``), 135 s
+(``retry_deep``) and 9 s (``retry_deep_cover``), each run on its own on one core.
 
 Harness rules
 ~~~~~~~~~~~~~
@@ -1495,13 +1575,14 @@ Every harness holds reset in the first cycle and may assert it again at any time
 - ``retry``: the VC buffer offers a free word (two free low bits, the rest zero) in any
   cycle, ``grant`` is free apart from its length of 1 or 2 words and a VC below 2, and
   ``sdl_mac``'s rule of no grant in the cycle after ``grant_take`` is kept. FCT requests,
-  ``slot_cut``, ``slot_mask``, ``mask_change``, ``dll_reset`` and ``b_busy`` are free. The
+  ``slot_cut``, ``slot_mask``, ``mask_change``, ``dll_reset`` and ``b_busy`` are free, and
+  so are the tracked frame number and word position at each reset and DLL reset. The
   beat assembly loads in any cycle without an abort or DLL reset and takes the main word
   when it is offered, or not. The far end acknowledges and NACKs only frames whose END
   has been loaded at least once, or numbers outside the window, which the unit must
   ignore, with either polarity on a NACK.
 - ``rrx``: the rules of the sender and the line are given under `Receive delivery`_.
-  ``link_up`` is held high and ``bc_exit`` low.
+  ``link_up`` is held high and ``bc_exit`` low, and ``dll_reset`` is free.
 
 The ``eb`` inductions also prove invariants that tie the harness counts to the pointers
 inside ``sdl_lane_eb``: the counts match the binary pointers, the Gray pointers match the
@@ -1518,11 +1599,20 @@ concurrent SVA together with the RTL's own assertions. The stimulus keeps to the
 rules, and the MAC stimulus also keeps FCTs within the far receive buffer and reports
 every taken frame in full, as the RTL assertions of ``sdl_mac`` expect. The two elastic
 buffers are written on clocks 100 ppm slower and 100 ppm faster than ``clk``, so here CC
-deletion and insertion are both needed. A run lasts 200,000 cycles with a reset about
-every 20,000. It fails unless each FIFO harness checked at least 1,000 tracked words, the
-MAC made 1,000 takes, ``retry`` resent 1,000 frames and 1,000 payload words and saw 100
-NACKs of the other polarity arrive during a resend after the numbers had wrapped, and
-``rrx`` delivered 1,000 words and checked the NACK time 100 times.
+deletion and insertion are both needed. The ``retry`` harness runs twice, at the sizes of
+``retry`` and ``retry_wrap``, with a DLL reset about every 3,000 cycles, so the tracked
+word changes that often. ``rrx`` gets a DLL reset about every 4,000 cycles and a new frame
+pattern with it. A run lasts 200,000 cycles with a reset about every 20,000. It fails
+unless:
+
+- each FIFO harness checked at least 1,000 tracked words and the MAC made 1,000 takes;
+- ``retry`` at each size resent 1,000 frames and 1,000 payload words and compared 100 of
+  them with the tracked word;
+- ``retry`` saw 100 NACKs of the other polarity arrive during a resend after the numbers
+  had wrapped at 3-bit numbers, and resent 100 frames after number 0 was taken again at
+  2-bit numbers;
+- ``rrx`` delivered 1,000 words, 100 FCTs and 100 words after a DLL reset, and checked
+  the NACK time 100 times.
 
 .. list-table::
    :header-rows: 1
@@ -1545,14 +1635,17 @@ NACKs of the other polarity arrive during a resend after the numbers had wrapped
    * - ``retry``: ``p_framing``, ``p_align``, ``p_number``, ``p_resend_header``,
        ``p_resent_word``, ``p_resent_length``, ``p_end_crc``, ``p_idle``
      - ``a_`` assertions of the same names in ``sdl_fv_retry``
-   * - ``rrx``: ``p_delivery``, ``p_nack_time``
-     - ``a_delivery``, ``a_nack_time`` in ``sdl_fv_rrx``
+   * - ``rrx``: ``p_delivery``, ``p_fct``, ``p_nack_time``
+     - ``a_delivery``, ``a_fct``, ``a_nack_time`` in ``sdl_fv_rrx``
 
-Seeds 1, 2 and 3 pass, each in a few seconds. In each of them ``retry`` resent about
-4,100 frames and 3,700 payload words and saw more than 200 NACKs arrive during a resend
-after a wrap, and ``rrx`` delivered about 34,000 words and checked the NACK time more than
-500 times. With the read address of the elastic
-buffer storage moved by one entry, the simulation stops on ``a_first_in_order``.
+Seeds 1, 2 and 3 pass, each in about 2 s. In each of them ``retry`` at 3-bit numbers
+resent about 4,000 frames and 3,600 payload words, compared more than 200 of them with the
+tracked word and saw more than 200 NACKs arrive during a resend after a wrap. At 2-bit
+numbers it resent about 1,650 frames, more than 1,500 of them after number 0 was taken
+again, and compared more than 200 words with the tracked word. ``rrx`` delivered about
+28,000 words and 4,300 to 5,900 FCTs, more than 20,000 words after a DLL reset, and
+checked the NACK time more than 470 times. With the read address of the elastic buffer
+storage moved by one entry, the simulation stops on ``a_first_in_order``.
 
 Faults that the proofs catch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1599,47 +1692,64 @@ which ``make formal`` also counts as a failure.
    * - ``retry``
      - ``sdl_rtx_retry``: the descriptor cursor restarts two past the acknowledged number
        at a rewind
-     - fails ``p_idle`` (an idle frame while a frame is left to resend)
-   * - ``retry``
+     - fails ``p_idle`` at step 4 (an idle frame while a frame is left to resend)
+   * - ``retry_deep``
      - ``sdl_rtx_retry``: the word fetch does not advance within a frame
-     - not caught within 13 cycles, see below
+       (``cursor_addr <= fetch_addr``), which spares the first word of every resent frame
+     - fails ``p_resent_word`` at step 13 (the second word of a resent frame repeats the
+       first). ``retry`` at 12 cycles does not reach it
    * - ``retry``
      - ``sdl_rtx_frame``: an aborted first transmission does not give back its number
-     - fails ``p_idle`` at step 5 (the idle frame names a number never sent)
+     - fails ``p_idle`` at step 6 (the idle frame names a number never sent)
    * - ``rrx``
      - ``sdl_rrx_seq``: a repeat of the last accepted number is accepted again
-     - fails ``p_delivery`` at step 12
+     - fails ``p_fct`` at step 9 (an FCT delivered twice)
    * - ``rrx``
      - ``sdl_rrx_hold``: every END commits its frame, accepted or not
-     - fails ``p_delivery`` at step 11
+     - fails ``p_delivery`` at step 8
    * - ``rrx``
      - ``sdl_rrx_seq``: an episode start does not request a NACK
      - fails ``p_nack_time`` at step 4
+   * - ``rrx``
+     - ``sdl_rrx_seq``: ``fct_rx`` is not cleared by ``dll_reset``
+     - fails ``p_fct`` at step 5 (an FCT of the old link after the DLL reset)
+   * - ``rrx``
+     - ``sdl_rrx_hold``: ``dll_reset`` leaves the pointers of the holding buffer
+     - fails ``p_delivery`` at step 7
 
 The ``retry`` harness with a model of the frame builder was replaced by the one above.
 Two of its faults (the rewind and the word fetch) were run again on the new harness, with
 a third in the frame builder. The word fetch fault shows only in the second payload word
-of a resent frame, which the bounded check does not reach in 13 cycles (757 s on the
-loaded machine). It is a survivor of the ``retry`` proof. The simulation twin built on the same copy stops
-on ``a_resent_word`` with seed 1, after about 158,000 cycles. SBY reports an ``rrx``
+of a resent frame. The harness before the tracked word compared every resent word too, but
+did not reach the second one within 13 cycles (757 s on the loaded machine), so the fault
+survived it. With the tracked word, ``retry_deep`` (14 cycles) found the counterexample at
+step 13 after 124 s of solver time, 131 s for the whole run on one core. The simulation
+twins built on the same copy stop on ``a_resent_word`` of the 3-bit instance with seeds 1,
+2 and 3, after about 4,350, 8,590 and 2,730 cycles. SBY reports an ``rrx``
 counterexample as ERROR, because converting its trace fails (an assertion in Yosys's
 witness tool), and ``make formal`` counts that as a failure as well. The failing
-assertion is the output number that ``abc bmc3`` names in the log. Each fault run took up
-to 12 minutes on the loaded machine, most of it after the counterexample was found.
+assertion is the output number that ``abc bmc3`` names in the log. The rows of ``retry``
+and ``rrx`` were run again on the present harnesses, the tracked word and the FCT frames
+and ``dll_reset`` of the receive sender included, and each of those runs took 6 to 10 s on
+one core.
 
 Limits of the proofs
 ~~~~~~~~~~~~~~~~~~~~
 
-- ``retry`` and ``rrx`` are bounded at 12 and 15 cycles. Neither bound reaches a wrap of
-  the 3-bit numbers, ``retry`` checks only the first payload word of a resent frame, and
-  it reaches a second NACK during a resend only of short frames. Only the simulation
-  twins run past these cases.
+- ``retry`` and ``rrx`` are bounded at 12 and 15 cycles at 3-bit numbers, which reach
+  no wrap. In ``make formal`` the 2-bit proofs reach a wrap of the numbers
+  (``retry_wrap`` at step 14 of 15, ``rrx_wrap`` at step 15 of 16), but no resend, NACK
+  or duplicate across it. The unbounded ``retry_wrap_prove`` covers those cases for the
+  retry path at 2-bit numbers, in ``make formal-deep`` only. At 3-bit numbers ``retry``
+  reaches the second payload word of a resent frame only in ``make formal-deep`` (14
+  cycles), and a second NACK during a resend only of short frames. Only the simulation
+  twins run past these cases at 3-bit numbers and in ``sdl_rrx``.
 - ``retry`` checks the END CRC only with ``CHECK_CRC`` set, which ``make formal`` does
   not set, and compares the low 16 bits and K flags of each resent payload word.
 - ``retry`` watches the main words at the beat assembly, so the output stage, broadcast
-  nesting and ``sdl_rtx_bcast`` are not part of it. ``rrx`` covers space D data frames
-  only, and the last cycle of the NACK path, in ``sdl_rtx``, is measured by a test and
-  not proved.
+  nesting and ``sdl_rtx_bcast`` are not part of it. ``rrx`` leaves out broadcasts, a fall
+  of ``link_up`` and received ACK, NACK and FULL words (see `Receive delivery`_), and the
+  last cycle of the NACK path, in ``sdl_rtx``, is measured by a test and not proved.
 - The clock model of ``eb_two_clocks`` moves a pointer copy through the synchronizers
   as a whole word, so it says nothing about metastability or skew between bits, which the
   Gray code is there for. ``eb`` proves the same properties with one clock.
