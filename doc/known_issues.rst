@@ -123,9 +123,11 @@ Not yet tested
   word of a resent frame is reached only by ``retry_deep`` of ``make formal-deep`` (14
   cycles, 135 s), which is not part of CI, and a second NACK during a resend only with
   short frames. These cases are shown by the random simulation twins.
-- ``make formal`` took 20 minutes 39 seconds on the loaded machine with 189 seconds of
-  CPU time. It has not been timed on an idle machine with two cores, so the aim of 8
-  minutes for it is not yet shown.
+- ``make formal`` took 6 minutes 59 seconds on one core, one proof at a time, while
+  other jobs used the other cores (368 s of it in the proofs and cover checks, 245 s of
+  those in the four new 2-bit runs). It now runs two proofs at a
+  time by default, but it has not been timed on two cores, so the aim of 8 minutes there
+  is not yet shown.
 - ``rrx`` drives data and FCT frames and ``dll_reset``, but no broadcasts (space B, the
   broadcast holding buffer, ``bc_exit``), no fall of ``link_up`` and no received ACK, NACK
   or FULL words, which stay unproved. It proves the NACK request two cycles after an

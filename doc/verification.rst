@@ -1464,7 +1464,8 @@ above. We made two attempts to get a wrap into a proof:
   numbers. With a D window of 1 every frame waits for its ACK, and the shortest way
   round the numbers is four FCT frames, so a new frame takes number 0 again at step 14.
   ``retry_wrap`` is bounded at 15 cycles, which holds that wrap. A resend after the wrap
-  first comes at step 19 (``c_resend_after_wrap`` in a cover check of 20 steps, 60 s).
+  first comes at step 19 (a cover check of 20 steps, 60 s, with a cover statement that
+  was then taken out of the harness).
   The bounded check reached 16 cycles in 163 s of solver time, each step about twice the
   one before (steps 12 to 15 took 11, 24, 38 and 78 s), and was stopped there, because 20
   cycles would take about 45 minutes at that rate. In ``rrx_wrap`` the sender model may
@@ -1536,7 +1537,7 @@ name. These stay unproved in ``sdl_rrx``:
 ``rrx_cover`` reaches, within 15 cycles, the NACK case (step 4), an FCT delivered
 (step 5), a delivery after a DLL reset (step 8), a second payload word delivered
 (step 9), a data frame delivered after an FCT frame (step 9) and a delivery after the
-sender has taken a NACK and resent (step 12). ``rrx`` took 33 s for 15 cycles.
+sender has taken a NACK and resent (step 12).
 
 ``make formal`` runs ``FORMAL_JOBS`` proofs at a time (``JOBS``, 2 by default), the
 longest first. In one run from an empty build folder on one core (``taskset``,
