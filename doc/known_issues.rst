@@ -145,9 +145,10 @@ Not yet tested
 - ``make test`` simulates the behavioural RAM models only. The RAM wrappers as synthesis
   maps them are checked by ``make synth-ram-check``, which is not part of CI.
 - m29 and m30 of the mutant table are shown equivalent by ``dv/mutants/prove_mgmt.sh``,
-  which runs outside CI. Their proofs ran on ``sdl_mgmt`` before the register block's copy
-  of the slot table was removed and the read data register was made to clear after each
-  transfer, and have not been run since.
+  which runs outside CI (about 5 minutes of eqy per row in the small build and 10 in the
+  large one). The proofs were run again on the present ``sdl_mgmt``, after the slot table
+  copy was removed and the read data register was made to clear after each transfer, and
+  both rows are still equivalent in both builds.
 
 Weaknesses found by reasoning or by unit harnesses
 --------------------------------------------------

@@ -2285,8 +2285,9 @@ Rows of sdl_mgmt
 ``MUTANT_CI_UNITS`` includes ``sdl_mgmt``, so ``make mutants-ci`` runs m28 and m34 against
 their tests in the small top-level testbench. m29 and m30 are shown equivalent by
 ``dv/mutants/prove_mgmt.sh``, which runs eqy on ``sdl_mgmt`` as elaborated in each build
-top. It took about 37 minutes per row and build on a loaded machine, so it runs outside CI,
-and the runner only lists these two rows.
+top. On the present ``sdl_mgmt`` eqy needed about 5 minutes of CPU time per row in the
+small build and 10 in the large one (3,557 and 5,674 partitions, one core), so it runs
+outside CI, and the runner only lists these two rows.
 
 Two changes of ``sdl_mgmt`` touched these rows. The register block no longer keeps its own
 copy of the slot table and reads the table through a read port of ``sdl_mac``, and the
@@ -2302,9 +2303,11 @@ read data register is cleared after each transfer (see :doc:`interface`, "APB po
   changed only where nothing defined it, and the row survived every test. Under the rule,
   ``prdata`` shows the data of the last address after each access, which the response
   check of the APB master reports. Its line did not change, so its old and new text stand.
-- The lines of m29 and m30 moved but did not change. Their proofs were run before the two
-  changes above and have not been run since. ``prove_mgmt.sh`` now takes the nearest copy
-  of a moved line, as the runner does.
+- The lines of m29 and m30 moved but did not change. ``prove_mgmt.sh`` takes the nearest
+  copy of a moved line, as the runner does, which is now line 328 for m29 and line 322 for
+  m30. Both proofs were run again after the two changes above, with ``bash
+  dv/mutants/prove_mgmt.sh m29 m30`` on the present ``sdl_mgmt``, and eqy showed both rows
+  equivalent in both builds.
 
 The runner's own base build of the small top-level testbench did not finish on the loaded
 machine, so ``make mutants-ci`` has not been run with ``sdl_mgmt`` in its list. m28 was run
@@ -2330,11 +2333,11 @@ test. The unmodified RTL passed ``reset_access`` (seed 15, 21 s), ``registers``
    * - m29
      - ``sdl_mgmt``, line 328: one pass too many in the link counter clears
      - ``top_small reset_access 15``
-     - shown equivalent by ``prove_mgmt.sh`` in both builds, before the changes above
+     - shown equivalent by ``prove_mgmt.sh`` in both builds, on the present ``sdl_mgmt``
    * - m30
      - ``sdl_mgmt``, line 322: one pass too many in the lane counter clears
      - ``top_small reset_access 15``
-     - shown equivalent by ``prove_mgmt.sh`` in both builds, before the changes above
+     - shown equivalent by ``prove_mgmt.sh`` in both builds, on the present ``sdl_mgmt``
    * - m34
      - ``sdl_mgmt``, line 273: no slot table write is passed to ``sdl_mac``
      - ``top_small slot_mask_write 61``
