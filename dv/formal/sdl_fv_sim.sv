@@ -303,58 +303,67 @@ module sdl_fv_sim;
   end
 
   // RECEIVE DELIVERY
-  logic rrx_send = 1'b0;
-  logic rrx_new_frame = 1'b0;
-  logic rrx_idle_frame = 1'b0;
-  logic rrx_corrupt = 1'b0;
-  logic rrx_lose = 1'b0;
-  logic rrx_bad_crc = 1'b0;
-  logic rrx_link_restart = 1'b0;
-  logic rrx_rewind = 1'b0;
-  logic rrx_ack_send = 1'b0;
-  logic rrx_nack_send = 1'b0;
-  logic rrx_ack_deliver = 1'b0;
-  logic rrx_nack_deliver = 1'b0;
-  logic rrx_dll_reset = 1'b0;
-  logic [3:0] rrx_fct_pattern = '0;
-  logic [3:0] rrx_long_pattern = '0;
+  // The proof sizes: 3-bit numbers with a window of 3, and 2-bit numbers with a window of 2.
+  localparam int unsigned RRX_SEQ_BITS[2] = '{3, 2};
+  localparam int unsigned RRX_WINDOW[2] = '{3, 2};
 
-  sdl_fv_rrx u_rrx (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .dll_reset         (rrx_dll_reset),
-      .fct_pattern       (rrx_fct_pattern),
-      .long_pattern      (rrx_long_pattern),
-      .send_request      (rrx_send),
-      .new_frame_request (rrx_new_frame),
-      .idle_frame_request(rrx_idle_frame),
-      .corrupt           (rrx_corrupt),
-      .lose              (rrx_lose),
-      .bad_crc           (rrx_bad_crc),
-      .link_restart      (rrx_link_restart),
-      .rewind_request    (rrx_rewind),
-      .ack_send_request  (rrx_ack_send),
-      .nack_send_request (rrx_nack_send),
-      .ack_deliver       (rrx_ack_deliver),
-      .nack_deliver      (rrx_nack_deliver)
-  );
+  for (genvar r = 0; r < 2; r++) begin : g_rrx
+    logic       send = 1'b0;
+    logic       new_frame = 1'b0;
+    logic       idle_frame = 1'b0;
+    logic       corrupt = 1'b0;
+    logic       lose = 1'b0;
+    logic       bad_crc = 1'b0;
+    logic       link_restart = 1'b0;
+    logic       rewind = 1'b0;
+    logic       ack_send = 1'b0;
+    logic       nack_send = 1'b0;
+    logic       ack_deliver = 1'b0;
+    logic       nack_deliver = 1'b0;
+    logic       dll_reset = 1'b0;
+    logic [3:0] fct_pattern = '0;
+    logic [3:0] long_pattern = '0;
 
-  always @(negedge clk) begin
-    rrx_send         <= !chance(4);
-    rrx_new_frame    <= chance(2);
-    rrx_idle_frame   <= chance(4);
-    rrx_corrupt      <= chance(200);
-    rrx_lose         <= chance(300);
-    rrx_bad_crc      <= chance(100);
-    rrx_link_restart <= chance(5000);
-    rrx_rewind       <= chance(500);
-    rrx_ack_send     <= chance(8);
-    rrx_nack_send    <= chance(4);
-    rrx_ack_deliver  <= chance(3);
-    rrx_nack_deliver <= chance(3);
-    rrx_dll_reset    <= chance(4000);
-    rrx_fct_pattern  <= 4'($urandom) & 4'($urandom);
-    rrx_long_pattern <= 4'($urandom);
+    sdl_fv_rrx #(
+        .SEQ_BITS(RRX_SEQ_BITS[r]),
+        .D_WINDOW(RRX_WINDOW[r])
+    ) u_rrx (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .dll_reset         (dll_reset),
+        .fct_pattern       (fct_pattern),
+        .long_pattern      (long_pattern),
+        .send_request      (send),
+        .new_frame_request (new_frame),
+        .idle_frame_request(idle_frame),
+        .corrupt           (corrupt),
+        .lose              (lose),
+        .bad_crc           (bad_crc),
+        .link_restart      (link_restart),
+        .rewind_request    (rewind),
+        .ack_send_request  (ack_send),
+        .nack_send_request (nack_send),
+        .ack_deliver       (ack_deliver),
+        .nack_deliver      (nack_deliver)
+    );
+
+    always @(negedge clk) begin
+      send         <= !chance(4);
+      new_frame    <= chance(2);
+      idle_frame   <= chance(4);
+      corrupt      <= chance(200);
+      lose         <= chance(300);
+      bad_crc      <= chance(100);
+      link_restart <= chance(5000);
+      rewind       <= chance(500);
+      ack_send     <= chance(8);
+      nack_send    <= chance(4);
+      ack_deliver  <= chance(3);
+      nack_deliver <= chance(3);
+      dll_reset    <= chance(4000);
+      fct_pattern  <= 4'($urandom) & 4'($urandom);
+      long_pattern <= 4'($urandom);
+    end
   end
 
   // RUN
@@ -368,19 +377,15 @@ module sdl_fv_sim;
   int unsigned retry_tracked[2];
   int unsigned retry_second[2];
   int unsigned retry_after_reuse[2];
-  int unsigned rrx_delivered;
-  int unsigned rrx_fct;
-  int unsigned rrx_after_reset;
-  int unsigned rrx_nack_checked;
+  int unsigned rrx_delivered[2];
+  int unsigned rrx_fct[2];
+  int unsigned rrx_after_reset[2];
+  int unsigned rrx_nack_checked[2];
 
   always @(posedge clk) begin
     if (rst_n) begin
       deskew_checked <= deskew_checked + 32'(u_deskew.first_out) + 32'(u_deskew.second_out);
       mac_takes <= mac_takes + 32'(u_mac.take);
-      rrx_delivered <= rrx_delivered + 32'(u_rrx.rxd_valid[0]);
-      rrx_fct <= rrx_fct + 32'(u_rrx.fct_rx.valid);
-      rrx_after_reset <= rrx_after_reset + 32'(u_rrx.rxd_valid[0] && u_rrx.reset_seen_q);
-      rrx_nack_checked <= rrx_nack_checked + 32'(u_rrx.nack_check);
     end
   end
 
@@ -393,6 +398,18 @@ module sdl_fv_sim;
         retry_second[r] <= retry_second[r] + 32'(g_retry[r].u_retry.nack_in_resend);
         retry_after_reuse[r] <= retry_after_reuse[r]
             + 32'(g_retry[r].u_retry.resent_start && g_retry[r].u_retry.reused_q);
+      end
+    end
+  end
+
+  for (genvar r = 0; r < 2; r++) begin : g_rrx_count
+    always @(posedge clk) begin
+      if (rst_n) begin
+        rrx_delivered[r] <= rrx_delivered[r] + 32'(g_rrx[r].u_rrx.rxd_valid[0]);
+        rrx_fct[r] <= rrx_fct[r] + 32'(g_rrx[r].u_rrx.fct_rx.valid);
+        rrx_after_reset[r] <= rrx_after_reset[r]
+            + 32'(g_rrx[r].u_rrx.rxd_valid[0] && g_rrx[r].u_rrx.reset_seen_q);
+        rrx_nack_checked[r] <= rrx_nack_checked[r] + 32'(g_rrx[r].u_rrx.nack_check);
       end
     end
   end
@@ -419,10 +436,10 @@ module sdl_fv_sim;
     retry_tracked = '{0, 0};
     retry_second = '{0, 0};
     retry_after_reuse = '{0, 0};
-    rrx_delivered = 0;
-    rrx_fct = 0;
-    rrx_after_reset = 0;
-    rrx_nack_checked = 0;
+    rrx_delivered = '{0, 0};
+    rrx_fct = '{0, 0};
+    rrx_after_reset = '{0, 0};
+    rrx_nack_checked = '{0, 0};
     resets = 0;
 
     repeat (4) @(negedge clk);
@@ -447,15 +464,23 @@ module sdl_fv_sim;
       $display("retry at %0d-bit numbers: NACKs during a resend after a wrap %0d",
                RETRY_SEQ_BITS[r], retry_second[r]);
     end
-    $display(
-        "receive words delivered %0d, FCTs delivered %0d, words delivered after a DLL reset %0d",
-        rrx_delivered, rrx_fct, rrx_after_reset);
-    $display("receive NACK times checked %0d, resets %0d", rrx_nack_checked, resets);
+    for (int r = 0; r < 2; r++) begin
+      $display("receive at %0d-bit numbers: words delivered %0d, FCTs delivered %0d",
+               RRX_SEQ_BITS[r], rrx_delivered[r], rrx_fct[r]);
+      $display("receive at %0d-bit numbers: words delivered after a DLL reset %0d",
+               RRX_SEQ_BITS[r], rrx_after_reset[r]);
+      $display("receive at %0d-bit numbers: NACK times checked %0d", RRX_SEQ_BITS[r],
+               rrx_nack_checked[r]);
+    end
+    $display("resets %0d", resets);
     if (deskew_checked < 1000 || eb_checked[0] < 1000 || eb_checked[1] < 1000 || mac_takes < 1000
         || retry_resent[0] < 1000 || retry_checked[0] < 1000 || retry_tracked[0] < 100
         || retry_second[0] < 100 || retry_resent[1] < 1000 || retry_checked[1] < 1000
-        || retry_tracked[1] < 100 || retry_after_reuse[1] < 100 || rrx_delivered < 1000
-        || rrx_fct < 100 || rrx_after_reset < 100 || rrx_nack_checked < 100) begin
+        || retry_tracked[1] < 100 || retry_after_reuse[1] < 100) begin
+      $display("FAIL sdl_fv_sim %0d: too few checks", seed);
+    end else if (rrx_delivered[0] < 1000 || rrx_fct[0] < 100 || rrx_after_reset[0] < 100
+        || rrx_nack_checked[0] < 100 || rrx_delivered[1] < 1000 || rrx_fct[1] < 100
+        || rrx_after_reset[1] < 100 || rrx_nack_checked[1] < 100) begin
       $display("FAIL sdl_fv_sim %0d: too few checks", seed);
     end else begin
       $display("PASS sdl_fv_sim %0d", seed);
