@@ -1474,8 +1474,8 @@ above. We made two attempts to get a wrap into a proof:
   16 cycles (64 s). A delivery after both a wrap and a NACK was not reached within 18
   steps.
 - An unbounded proof. ``abc pdr`` on the ``retry_wrap`` harness proved every property of
-  ``retry`` at 2-bit numbers, D window 1 and 2 descriptors in 668 s on one core
-  (``retry_wrap_prove`` in ``make formal-deep``). The proof holds for runs of any
+  ``retry`` at 2-bit numbers, D window 1 and 2 descriptors in 668 s on one core, and
+  again in 719 s as ``retry_wrap_prove`` of ``make formal-deep``. The proof holds for runs of any
   length, so at that size it covers the wrap, resends and second NACKs across it and
   every resent payload word. The same engine had run for 25 minutes on the 3-bit harness
   without a result.
@@ -1547,8 +1547,9 @@ cores, the proofs took 24 s (``retry``), 107 s (``retry_wrap``), 42 s (``rrx``),
 it ``rrx_wrap_cover``), and the whole target with the Verilator build and the simulation
 twins 6 minutes 59 seconds. That is 368 s of proofs, so on two cores we expect the proofs
 to take about 3 minutes, but ``make formal`` has not been timed on two cores. ``make
-formal-deep`` is not part of CI. Its parts took 671 s (``retry_wrap_prove``), 135 s
-(``retry_deep``) and 9 s (``retry_deep_cover``), each run on its own on one core.
+formal-deep`` is not part of CI. One run on one core (``FORMAL_JOBS=1``) took 14 minutes
+24 seconds, of which 719 s for ``retry_wrap_prove``, 137 s for ``retry_deep`` and 8 s for
+``retry_deep_cover``.
 
 Harness rules
 ~~~~~~~~~~~~~
@@ -1602,8 +1603,8 @@ every taken frame in full, as the RTL assertions of ``sdl_mac`` expect. The two 
 buffers are written on clocks 100 ppm slower and 100 ppm faster than ``clk``, so here CC
 deletion and insertion are both needed. The ``retry`` harness runs twice, at the sizes of
 ``retry`` and ``retry_wrap``, with a DLL reset about every 3,000 cycles, so the tracked
-word changes that often. ``rrx`` gets a DLL reset about every 4,000 cycles and a new frame
-pattern with it. A run lasts 200,000 cycles with a reset about every 20,000. It fails
+word changes that often. The ``rrx`` harness also runs twice, at the sizes of ``rrx`` and
+``rrx_wrap``, with a DLL reset about every 4,000 cycles and a new frame pattern with it. A run lasts 200,000 cycles with a reset about every 20,000. It fails
 unless:
 
 - each FIFO harness checked at least 1,000 tracked words and the MAC made 1,000 takes;
@@ -1612,8 +1613,8 @@ unless:
 - ``retry`` saw 100 NACKs of the other polarity arrive during a resend after the numbers
   had wrapped at 3-bit numbers, and resent 100 frames after number 0 was taken again at
   2-bit numbers;
-- ``rrx`` delivered 1,000 words, 100 FCTs and 100 words after a DLL reset, and checked
-  the NACK time 100 times.
+- ``rrx`` at each size delivered 1,000 words, 100 FCTs and 100 words after a DLL reset,
+  and checked the NACK time 100 times.
 
 .. list-table::
    :header-rows: 1
@@ -1639,14 +1640,15 @@ unless:
    * - ``rrx``: ``p_delivery``, ``p_fct``, ``p_nack_time``
      - ``a_delivery``, ``a_fct``, ``a_nack_time`` in ``sdl_fv_rrx``
 
-Seeds 1, 2 and 3 pass, each in about 2 s. In each of them ``retry`` at 3-bit numbers
-resent about 4,000 frames and 3,600 payload words, compared more than 200 of them with the
-tracked word and saw more than 200 NACKs arrive during a resend after a wrap. At 2-bit
-numbers it resent about 1,650 frames, more than 1,500 of them after number 0 was taken
-again, and compared more than 200 words with the tracked word. ``rrx`` delivered about
-28,000 words and 4,300 to 5,900 FCTs, more than 20,000 words after a DLL reset, and
-checked the NACK time more than 470 times. With the read address of the elastic buffer
-storage moved by one entry, the simulation stops on ``a_first_in_order``.
+Seeds 1, 2 and 3 pass, each in about 3 s. In each of them ``retry`` at 3-bit numbers
+resent about 4,200 frames and 3,600 to 3,900 payload words, compared more than 200 of them
+with the tracked word and saw more than 200 NACKs arrive during a resend after a wrap. At
+2-bit numbers it resent about 1,700 frames, more than 1,500 of them after number 0 was
+taken again, and compared 179 to 201 words with the tracked word. ``rrx`` delivered
+24,000 to 27,000 words and 6,000 to 8,000 FCTs at 3-bit numbers, 19,000 to 22,000 words
+and 4,000 to 6,000 FCTs at 2-bit numbers, more than 13,000 words after a DLL reset at each
+size, and checked the NACK time more than 400 times at each size. With the read address
+of the elastic buffer storage moved by one entry, the simulation stops on ``a_first_in_order``.
 
 Faults that the proofs catch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
