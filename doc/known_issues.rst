@@ -119,15 +119,15 @@ Not yet tested
   a bound in 668 s (``retry_wrap_prove``), which covers a resend across the wrap at that
   size, but it runs in ``make formal-deep`` only, outside CI. The invariants that
   k-induction would need at 3-bit numbers (retry RAM and descriptors against the model)
-  are not written, and ``sdl_rrx`` has no unbounded proof. The second payload
-  word of a resent frame is reached only by ``retry_deep`` of ``make formal-deep`` (14
-  cycles, 135 s), which is not part of CI, and a second NACK during a resend only with
-  short frames. These cases are shown by the random simulation twins.
+  are not written, and ``sdl_rrx`` has no unbounded proof (``abc pdr`` on ``rrx_wrap``
+  gave no result in 15 minutes). At 3-bit numbers the second payload word of a resent
+  frame is reached only by ``retry_deep`` of ``make formal-deep`` (14 cycles, 137 s),
+  which is not part of CI, and a second NACK during a resend only with short frames.
+  These cases are shown by the random simulation twins.
 - ``make formal`` took 6 minutes 59 seconds on one core, one proof at a time, while
   other jobs used the other cores (368 s of it in the proofs and cover checks, 245 s of
-  those in the four new 2-bit runs). It now runs two proofs at a
-  time by default, but it has not been timed on two cores, so the aim of 8 minutes there
-  is not yet shown.
+  those in the four new 2-bit runs). It now runs two proofs at a time by default, but it
+  has not been timed on two cores, so the aim of 8 minutes there is not yet shown.
 - ``rrx`` drives data and FCT frames and ``dll_reset``, but no broadcasts (space B, the
   broadcast holding buffer, ``bc_exit``), no fall of ``link_up`` and no received ACK, NACK
   or FULL words, which stay unproved. It proves the NACK request two cycles after an

@@ -1483,9 +1483,10 @@ above. We made two attempts to get a wrap into a proof:
 So the retry path is proved without a bound at 2-bit numbers, outside CI, and both units
 meet a wrap inside the bounded proofs of ``make formal``. At 3-bit numbers, and in
 ``sdl_rrx`` at any size, a resend, a NACK or a duplicate across the wrap is shown only by
-the simulation twins (below). We have not tried PDR on ``rrx_wrap``, and the invariants
-that k-induction would need on the 3-bit retry harness (the retry RAM and the descriptors
-against the model's table) are not written.
+the simulation twins (below). ``abc pdr`` on ``rrx_wrap`` ran for 15 minutes on one core
+without a result and was stopped. The invariants that k-induction would need on the 3-bit
+retry harness (the retry RAM and the descriptors against the model's table) are not
+written.
 
 Receive delivery
 ~~~~~~~~~~~~~~~~
@@ -1728,7 +1729,7 @@ did not reach the second one within 13 cycles (757 s on the loaded machine), so 
 survived it. With the tracked word, ``retry_deep`` (14 cycles) found the counterexample at
 step 13 after 124 s of solver time, 131 s for the whole run on one core. The simulation
 twins built on the same copy stop on ``a_resent_word`` of the 3-bit instance with seeds 1,
-2 and 3, after about 4,350, 8,590 and 2,730 cycles. SBY reports an ``rrx``
+2 and 3, after about 4,150, 280 and 9,920 cycles. SBY reports an ``rrx``
 counterexample as ERROR, because converting its trace fails (an assertion in Yosys's
 witness tool), and ``make formal`` counts that as a failure as well. The failing
 assertion is the output number that ``abc bmc3`` names in the log. The rows of ``retry``
