@@ -102,16 +102,29 @@ Not yet tested
   (``dv/coverage/exclusions.tsv``).
 - The proofs of the retry path (``retry`` on ``sdl_rtx_frame`` with ``sdl_rtx_retry``,
   ``rrx`` on ``sdl_rrx``, ``make formal``) are bounded at 12 and 15 cycles at 3-bit
-  numbers. Neither bound reaches a wrap of the numbers (about 24 cycles), ``retry``
-  checks only the first payload word of a resent frame (a word fetch fault that spares
-  the first word survives it, see :doc:`verification`), and it reaches a second NACK
-  during a resend only with short frames, so these cases are shown by the random
-  simulation twins only. Each further cycle doubles the run time, ``abc
-  pdr`` gave no result in 25 minutes on ``retry``, and the invariants that k-induction
-  would need (retry RAM and descriptors against the model) are not written.
-- ``rrx`` drives data frames only (no broadcasts, FCT frames or ``dll_reset``), and proves
-  the NACK request two cycles after an error word. The third cycle, the NACK word loaded
-  by ``sdl_rtx``, is checked by ``retry_timing`` of ``make test-dll``, not proved.
+  numbers, which reach no wrap (about 24 cycles). At 2-bit numbers ``retry_wrap`` (D
+  window 1, 15 cycles) and ``rrx_wrap`` (16 cycles) reach a wrap, a new frame taking
+  number 0 again at step 14 and a delivery after the wrap at step 15, but not a resend or
+  NACK across it. A resend after the wrap first comes at step 19, and the bounded check
+  of ``retry_wrap`` reached 16 cycles in 163 s with each cycle doubling the time, so 20
+  cycles would take about 45 minutes. ``abc pdr`` proved the 2-bit retry harness without
+  a bound in 668 s (``retry_wrap_prove``), which covers a resend across the wrap at that
+  size, but it runs in ``make formal-deep`` only, outside CI. The invariants that
+  k-induction would need at 3-bit numbers (retry RAM and descriptors against the model)
+  are not written, and ``sdl_rrx`` has no unbounded proof (``abc pdr`` on ``rrx_wrap``
+  gave no result in 15 minutes). At 3-bit numbers the second payload word of a resent
+  frame is reached only by ``retry_deep`` of ``make formal-deep`` (14 cycles, 137 s),
+  which is not part of CI, and a second NACK during a resend only with short frames.
+  These cases are shown by the random simulation twins.
+- ``make formal`` took 6 minutes 59 seconds on one core, one proof at a time, while
+  other jobs used the other cores (368 s of it in the proofs and cover checks, 245 s of
+  those in the four new 2-bit runs). It now runs two proofs at a time by default, but it
+  has not been timed on two cores, so the aim of 8 minutes there is not yet shown.
+- ``rrx`` drives data and FCT frames and ``dll_reset``, but no broadcasts (space B, the
+  broadcast holding buffer, ``bc_exit``), no fall of ``link_up`` and no received ACK, NACK
+  or FULL words, which stay unproved. It proves the NACK request two cycles after an
+  error word. The third cycle, the NACK word loaded by ``sdl_rtx``, is checked by
+  ``retry_timing`` of ``make test-dll``, not proved.
 - The two-clock elastic buffer proof assumes equal clock frequencies and moves the
   synchronized pointers as whole words, so it covers neither a frequency offset nor bit
   skew.
@@ -124,9 +137,10 @@ Not yet tested
 - ``make test`` simulates the behavioural RAM models only. The RAM wrappers as synthesis
   maps them are checked by ``make synth-ram-check``, which is not part of CI.
 - m29 and m30 of the mutant table are shown equivalent by ``dv/mutants/prove_mgmt.sh``,
-  which runs outside CI. Their proofs ran on ``sdl_mgmt`` before the register block's copy
-  of the slot table was removed and the read data register was made to clear after each
-  transfer, and have not been run since.
+  which runs outside CI (about 5 minutes of eqy per row in the small build and 10 in the
+  large one). The proofs were run again on the present ``sdl_mgmt``, after the slot table
+  copy was removed and the read data register was made to clear after each transfer, and
+  both rows are still equivalent in both builds.
 
 Weaknesses found by reasoning or by unit harnesses
 --------------------------------------------------
