@@ -694,6 +694,187 @@ task automatic test_dll_fresh();
     tb_error("traffic did not resume after the second link-up");
 endtask
 
+// First cycles at which B's wire shows a link word, closes a frame, and has every lane down
+// again after a link word.
+function automatic void track_far_link(input int unsigned frames_b, inout longint unsigned b_up,
+                                       inout longint unsigned b_end, inout longint unsigned b_down);
+  if (b_up == 0 && u_link_b.lane_down != ALL_LANES) b_up = cycle_count;
+  if (b_end == 0 && u_link_b.frames_ended != frames_b) b_end = cycle_count;
+  if (b_up != 0 && b_down == 0 && u_link_b.lane_down == ALL_LANES) b_down = cycle_count;
+endfunction
+
+// Second review case with the far end's link up: after a core reset of A, B's receivers are
+// held at error words from A's first non-INIT word until A has closed a frame. Lane 0 is then
+// released, so B's link comes up on it alone, and the whole cable drops a searched number of
+// cycles later. The attempt counts when the drop takes B's lanes down after B's first link
+// word and before its first END. A has then accepted nothing from B, so its DLL-fresh flag
+// must still be set, and the next link-up must reset both data link layers with nothing lost.
+task automatic test_dll_fresh_outage();
+  localparam int unsigned ATTEMPTS = 12;
+  localparam int unsigned OUTAGE_CYCLES = 2_000;
+  localparam int TRACK_CYCLES = 300;
+  localparam int unsigned DLL_FRESH_BIT = 1;
+  int lo = 0;
+  int hi = 63;
+  bit reached = 0;
+  int unsigned b_peer_cut = 0;
+  int unsigned a_peer_cut = 0;
+  int unsigned peer_after;
+  logic [31:0] status;
+  int unsigned baseline[ENDS];
+  int unsigned none[ENDS] = '{0, 0};
+  int unsigned delivered_before[ENDS];
+
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  set_traffic(1, 200, 20, 80);
+  cycles(4_000);
+
+  for (int attempt = 0; attempt < ATTEMPTS && !reached; attempt++) begin
+    int width = (lo + hi) / 2;
+    int unsigned b_peer_before;
+    int unsigned frames_a;
+    int unsigned frames_b;
+    longint unsigned stuck_at[NL];
+    longint unsigned released = 0;
+    longint unsigned a_end = 0;
+    longint unsigned b_up = 0;
+    longint unsigned b_end = 0;
+    longint unsigned b_down = 0;
+    int unsigned waited = 0;
+    bit all_stuck = 0;
+    bit fresh_a;
+
+    read_counter(1, REG_PEER_RESET, b_peer_before);
+    reset_core(0, 300);
+    if (u_link_b.lane_down != ALL_LANES) tb_error("end b lanes still up when end a left reset");
+    frames_a = u_link_a.frames_ended;
+    frames_b = u_link_b.frames_ended;
+
+    // hold B at error words
+    // Each lane is stuck just before A's first non-INIT word on it leaves the cable, so B
+    // has gone Active on A's INIT3 words but sees no link word from A.
+    foreach (stuck_at[l]) stuck_at[l] = 0;
+    while (!all_stuck && u_link_a.frames_ended == frames_a) begin
+      @(negedge clk_a);
+      track_far_link(frames_b, b_up, b_end, b_down);
+      all_stuck = 1;
+      for (int l = 0; l < NL; l++) begin
+        if (stuck_at[l] == 0 && link_words_a[l])
+          stuck_at[l] = cycle_count + longint'(cable_delay[0][l]) - 3;
+        if (stuck_at[l] != 0 && cycle_count >= stuck_at[l]) cable_stuck[0][l] = 1;
+        if (!cable_stuck[0][l]) all_stuck = 0;
+      end
+      if (++waited == 60_000) begin
+        tb_error("end a lanes never reached Active after the reset");
+        return;
+      end
+    end
+
+    // first frame from A
+    waited = 0;
+    while (u_link_a.frames_ended == frames_a && waited < 5_000) begin
+      @(negedge clk_a);
+      track_far_link(frames_b, b_up, b_end, b_down);
+      waited++;
+    end
+    a_end = cycle_count;
+
+    // release lane 0, drop the cable after the searched width
+    cable_stuck[0][0] = 0;
+    released = cycle_count;
+    for (int c = 0; c < width + TRACK_CYCLES; c++) begin
+      if (c == width) begin
+        for (int l = 0; l < NL; l++) begin
+          cable_stuck[0][l] = 0;
+          cable_connected[0][l] = 0;
+          cable_connected[1][l] = 0;
+        end
+      end
+      @(negedge clk_a);
+      track_far_link(frames_b, b_up, b_end, b_down);
+    end
+    tb_note($sformatf(
+            "attempt %0d width %0d: a %0d frames, b link word %0d, END %0d, down %0d after release",
+            attempt,
+            width,
+            u_link_a.frames_ended - frames_a,
+            b_up == 0 ? -1 : int'(b_up - released),
+            b_end == 0 ? -1 : int'(b_end - released),
+            b_down == 0 ? -1 : int'(b_down - released)
+            ));
+
+    // classify
+    if (u_link_a.frames_ended == frames_a || (b_end != 0 && b_end <= a_end)) begin
+      tb_note("end a closed no frame ahead of end b, so the attempt is not counted");
+    end else if (b_up != 0 && b_down != 0 && (b_end == 0 || b_end > b_down)) begin
+      reached = 1;
+    end else if (b_end != 0) begin
+      hi = width - 1;
+    end else begin
+      lo = width + 1;
+    end
+    if (!reached && lo > hi) begin
+      lo = hi > 1 ? hi - 1 : 0;
+      hi = lo + 3;
+    end
+
+    cycles(OUTAGE_CYCLES);
+    read_register(0, REG_LINK_STATUS, status);
+    fresh_a = status[DLL_FRESH_BIT];
+    if (reached) begin
+      if (!fresh_a) tb_error("end a cleared its DLL-fresh flag with no frame from end b");
+      read_register(1, REG_LINK_STATUS, status);
+      if (status[DLL_FRESH_BIT]) tb_error("end b DLL-fresh flag set, but end b was not reset");
+      read_counter(1, REG_PEER_RESET, b_peer_cut);
+      if (b_peer_cut != b_peer_before + 1)
+        tb_error($sformatf(
+                 "end b counted %0d peer resets at its link-up after the reset, expected 1",
+                 b_peer_cut - b_peer_before
+                 ));
+      read_counter(0, REG_PEER_RESET, a_peer_cut);
+    end
+
+    // Both data link layers restart at the next link-up exactly when A's flag is still set.
+    if (fresh_a) begin
+      u_link_a.expect_restart();
+      u_link_b.expect_restart();
+    end
+    for (int l = 0; l < NL; l++) begin
+      cable_connected[0][l] = 1;
+      cable_connected[1][l] = 1;
+    end
+    wait_link_up(100_000, "reconnect");
+    wait_masks(ALL_LANES, 30_000, "reconnect");
+  end
+  if (!reached) begin
+    tb_error("the cable never dropped between end b's first link word and its first END");
+    return;
+  end
+
+  // recovery
+  read_counter(1, REG_PEER_RESET, peer_after);
+  if (peer_after != b_peer_cut + 1)
+    tb_error($sformatf(
+             "end b counted %0d peer resets at the link-up after the outage, expected 1",
+             peer_after - b_peer_cut
+             ));
+  read_counter(0, REG_PEER_RESET, peer_after);
+  if (peer_after != a_peer_cut)
+    tb_error("end a counted a peer reset at the link-up after the outage, but b was not fresh");
+  snapshot_episodes(baseline);
+  delivered_before[0] = u_score_ab.delivered();
+  delivered_before[1] = u_score_ba.delivered();
+  cycles(10_000);
+  drain(200_000);
+  check_episodes(baseline, none, 0, "after the outage");
+  read_register(0, REG_LINK_STATUS, status);
+  if (status[DLL_FRESH_BIT]) tb_error("end a DLL-fresh flag still set after traffic resumed");
+  if (u_score_ab.delivered() < delivered_before[0] + 10 ||
+      u_score_ba.delivered() < delivered_before[1] + 10)
+    tb_error("traffic did not resume after the outage");
+endtask
+
 // Second review case: one lane receives all zeros with its clock running and no LOS. Its
 // error bucket must take it out, the link must go on without it, and it must rejoin once
 // the fault is gone.
@@ -1146,6 +1327,11 @@ task automatic run_lane_test(output bit found);
     "dll_fresh": begin
       power_up(20);
       test_dll_fresh();
+    end
+    "dll_fresh_outage": begin
+      set_cables(8);
+      power_up(20);
+      test_dll_fresh_outage();
     end
     "stuck_lane": test_stuck_lane(plusarg_or("DIRECTION", 0), plusarg_or("LANE", 0) % NL);
     "latency": test_latency(plusarg_or("PACKETS", 100));
