@@ -260,9 +260,10 @@ Multi-lane tests
 
 These tests are in ``dv/tests/lane_tests.svh`` and run in the large build (4 lanes, 8 VCs)
 from ``dv/tests/cases/large.list``. ``traffic_mixed``, ``align_empty``, ``dll_fresh``,
-``lane_ppm`` and ``init_cut`` also run in the small build. Every VC and both broadcast
-ports stay under the reference model, so each test also checks that nothing is lost,
-duplicated or reordered, and the wire monitors keep checking both transmit streams.
+``dll_fresh_outage``, ``lane_ppm`` and ``init_cut`` also run in the small build. Every VC
+and both broadcast ports stay under the reference model, so each test also checks that
+nothing is lost, duplicated or reordered, and the wire monitors keep checking both
+transmit streams.
 
 We count retry episodes per direction as the polarity flips on the sending end's stream,
 because a receiver's NACK with a new polarity is what flips it. Lane masks are read from
@@ -324,6 +325,18 @@ carrying link words. Settings come from plusargs, listed with each test.
        attempts until this case is reached)
      - A sent frames and B none in the cut window, PEER_RESET at B counts at the next
        link-up, the link comes up on every lane, traffic resumes and drains
+   * - ``dll_fresh_outage``
+     - traffic, then a 300-cycle core reset of A, with 8-cycle cables. Each A to B lane is
+       held at zeros from just before A's first non-INIT word reaches B until A has closed
+       a frame. Lane 0 is then released, so B's link comes up on it alone, and both
+       directions of the cable drop a searched number of cycles later. The search takes up
+       to twelve attempts, each with its own reset of A, until the drop takes every lane
+       of B down after B's first link word and before its first END. The cable is restored
+       after 2,000 cycles
+     - A's DLL_FRESH still reads 1 in the outage and B's reads 0. PEER_RESET at B counts
+       once at its link-up after the reset of A and once at the link-up after the outage,
+       and A's does not count. After the outage there is no retry episode, traffic
+       resumes and drains with nothing lost, and A's DLL_FRESH reads 0
    * - ``stuck_lane`` (``+DIRECTION``, ``+LANE``)
      - one lane receives all zeros with its clock running and no LOS, for 5,000 cycles
      - LANE_BUCKET_OVF counts at the receiving end, the lane leaves both masks, the link
@@ -1662,8 +1675,10 @@ place of ``make test``, so the lists run once and there is no second build.
 The target fails when a list run fails, when a test of a list left no data file (a test
 listed as a known failure is noted instead), when ``verilator_coverage`` fails on the data,
 when an exclusion matches no point, when line or branch coverage of ``rtl/`` is below 90 %,
-when a cover point of the test plan was never hit, or when a bin named in
-``dv/coverage/cover_points.txt`` (the bins of the table below) is missing from the data.
+when a cover point of the test plan was never hit (a bin listed with its reason in
+``dv/coverage/known_unhit.txt`` is reported instead, and the list is now empty), or when a
+bin named in ``dv/coverage/cover_points.txt`` (the bins of the table below) is missing
+from the data.
 
 Counting
 ~~~~~~~~
@@ -1771,8 +1786,9 @@ aimed when the link monitor's aim hits the word, so random flips are not attribu
      - a new data frame uses the last of the far end's credit for its VC
    * - ``r2_1_outage_after_fresh_link``
      - R2-1
-     - after a core reset an end sends a frame, and every lane of the far end goes down
-       before the far end sends one
+     - after a core reset an end closes a frame, and then every lane of the far end goes
+       down after at least one of them carried a link word, before the far end closes a
+       frame
    * - ``r2_2_stuck_rx_data``
      - R2-2
      - ``rx_data`` of a lane stays at one value for 64 receive cycles with ``rx_los`` low
@@ -1948,8 +1964,10 @@ as listed. The top-level suites alone give 99.3 % of lines and 98.6 % of branche
 
 - ``lost_nack``: 5 hits in each build;
 - ``r2_4_lane_rejoin``: 718 hits in the large build, none in the small one (one lane);
-- ``r2_1_outage_after_fresh_link``: no hit in either build, so ``make coverage`` fails on
-  it until a test reaches the case.
+- ``r2_1_outage_after_fresh_link``: no hit in either build. ``dll_fresh_outage`` was
+  written for it afterwards and is in both lists. Run alone on coverage binaries of its
+  own commit, it hit the bin once in each build (seed 55 in the small build, 71 in the
+  large one).
 
 These lines and branches are reachable and were not reached. Each needs a new test:
 
