@@ -138,6 +138,7 @@ module sdl_codec
   logic frame_accepted;
   logic link_up;
   logic dll_reset;
+  logic dll_reset_next;
   logic link_restart;
 
   sdl_mlane #(
@@ -164,6 +165,7 @@ module sdl_codec
       .frame_accepted(frame_accepted),
       .link_up       (link_up),
       .dll_reset     (dll_reset),
+      .dll_reset_next(dll_reset_next),
       .link_restart  (link_restart),
       .stat          (link_stat)
   );
@@ -214,7 +216,7 @@ module sdl_codec
       .mask_change       (mask_change),
       .frame_end_sent    (frame_end_sent),
       .link_up           (link_up),
-      .dll_reset         (dll_reset),
+      .dll_reset_next    (dll_reset_next),
       .grant             (grant),
       .grant_take        (grant_take),
       .refund            (refund),
@@ -412,6 +414,11 @@ module sdl_codec
   a_apb_idle_in_reset :
   assert property (@(posedge clk) !core_rst_n |-> !apb_rsp.pready)
   else $error("sdl_codec: APB ready during reset");
+
+  // The transmit side acts on its own copy of the DLL reset register.
+  a_rtx_dll_reset :
+  assert property (@(posedge clk) u_rtx.dll_reset == dll_reset)
+  else $error("sdl_codec: DLL reset copy in sdl_rtx differs from sdl_mlane");
 `endif
 `endif
 

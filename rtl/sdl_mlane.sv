@@ -35,6 +35,7 @@ module sdl_mlane
     input  logic           frame_accepted,
     output logic           link_up,
     output logic           dll_reset,
+    output logic           dll_reset_next,
     output logic           link_restart,
     output sdl_link_stat_t stat
 );
@@ -77,6 +78,7 @@ module sdl_mlane
       .link_up       (link_up),
       .dll_fresh     (dll_fresh),
       .dll_reset     (dll_reset),
+      .dll_reset_next(dll_reset_next),
       .link_restart  (link_restart),
       .ev_peer_reset (ev_peer_reset)
   );

@@ -18,6 +18,7 @@ module sdl_mlane_link
     output logic                    link_up,
     output logic                    dll_fresh,
     output logic                    dll_reset,
+    output logic                    dll_reset_next,  // dll_reset at the next edge
     output logic                    link_restart,
     output logic                    ev_peer_reset
 );
@@ -47,16 +48,17 @@ module sdl_mlane_link
   logic          reset_dll;
   logic          up_before;
 
-  assign far_drop     = far_mask_valid ? (far_named & ~far_mask) : '0;
-  assign keep         = tx_mask & active & ~far_drop;
-  assign enter        = ~tx_mask & active & far_active & ~blocked & ~far_drop;
-  assign tx_mask_next = keep | enter;
-  assign mask_update  = tx_mask_next != tx_mask;
+  assign far_drop       = far_mask_valid ? (far_named & ~far_mask) : '0;
+  assign keep           = tx_mask & active & ~far_drop;
+  assign enter          = ~tx_mask & active & far_active & ~blocked & ~far_drop;
+  assign tx_mask_next   = keep | enter;
+  assign mask_update    = tx_mask_next != tx_mask;
 
   // LINK EVENTS
-  assign link_rise    = (|tx_mask_next) && !link_up;
-  assign peer_fresh   = |(enter & far_fresh);
-  assign reset_dll    = dll_fresh || peer_fresh;
+  assign link_rise      = (|tx_mask_next) && !link_up;
+  assign peer_fresh     = |(enter & far_fresh);
+  assign reset_dll      = dll_fresh || peer_fresh;
+  assign dll_reset_next = link_rise && reset_dll;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,7 +78,7 @@ module sdl_mlane_link
       far_named     <= active & (far_mask_valid ? far_mask : far_named);
       blocked       <= active & (blocked | far_drop);
       link_up       <= |tx_mask_next;
-      dll_reset     <= link_rise && reset_dll;
+      dll_reset     <= dll_reset_next;
       link_restart  <= link_rise && !reset_dll && up_before;
       ev_peer_reset <= link_rise && peer_fresh;
       if (link_rise) begin

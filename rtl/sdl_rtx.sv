@@ -20,7 +20,7 @@ module sdl_rtx
     input  logic                       mask_change,
     input  logic      [EV_COUNT_W-1:0] frame_end_sent,  // such ENDs placed on the lanes
     input  logic                       link_up,
-    input  logic                       dll_reset,
+    input  logic                       dll_reset_next,  // D input of the multi-lane dll_reset
 
     // mac
     input  sdl_grant_t                  grant,
@@ -65,6 +65,20 @@ module sdl_rtx
   // A FULL word needs no action here, because the receive side answers it with ACKs.
   logic unused_full_rx;
   assign unused_full_rx = full_rx;
+
+  // DLL RESET
+  // The unit keeps its own copy of the multi-lane layer's dll_reset register, loaded from the
+  // same D input. Its fanout reaches grant_take, so a path from the register in sdl_mlane
+  // would cross three units on its way into sdl_mac.
+  logic dll_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dll_reset <= 1'b0;
+    end else begin
+      dll_reset <= dll_reset_next;
+    end
+  end
 
   // SCHEDULER TO RETRY BUFFERS
   logic                           pol;

@@ -882,14 +882,16 @@ module sdl_tb_top #(
 
   function automatic void check_mlane_reset(
       input string end_name, input logic tx_ready, input logic [DP-1:0] rx_valid,
-      input logic mask_change, input logic link_up, input logic dll_reset, input logic link_restart,
-      input sdl_word_t [NL-1:0] lane_tx_word, input sdl_link_stat_t stat);
+      input logic mask_change, input logic link_up, input logic dll_reset,
+      input logic dll_reset_next, input logic link_restart, input sdl_word_t [NL-1:0] lane_tx_word,
+      input sdl_link_stat_t stat);
     string seen = "";
     if (tx_ready !== 1'b0) seen = {seen, $sformatf(" tx_ready %b", tx_ready)};
     if (rx_valid !== '0) seen = {seen, $sformatf(" rx_valid %b", rx_valid)};
     if (mask_change !== 1'b0) seen = {seen, $sformatf(" mask_change %b", mask_change)};
     if (link_up !== 1'b0 || stat.link_up !== 1'b0) seen = {seen, " link_up"};
     if (dll_reset !== 1'b0) seen = {seen, $sformatf(" dll_reset %b", dll_reset)};
+    if (dll_reset_next !== 1'b0) seen = {seen, $sformatf(" dll_reset_next %b", dll_reset_next)};
     if (link_restart !== 1'b0) seen = {seen, $sformatf(" link_restart %b", link_restart)};
     for (int l = 0; l < NL; l++) begin
       if (lane_tx_word[l] !== cw_word(CW_IDLE, 16'h0000))
@@ -916,7 +918,8 @@ module sdl_tb_top #(
     if (mlane_reset_check && edges_a >= 2 && rst_n_a === 1'b0) begin
       check_mlane_reset("end a", u_codec_a.u_mlane.tx_ready, u_codec_a.u_mlane.rx_valid,
                         u_codec_a.u_mlane.mask_change, u_codec_a.u_mlane.link_up,
-                        u_codec_a.u_mlane.dll_reset, u_codec_a.u_mlane.link_restart,
+                        u_codec_a.u_mlane.dll_reset, u_codec_a.u_mlane.dll_reset_next,
+                        u_codec_a.u_mlane.link_restart,
                         u_codec_a.u_mlane.lane_tx_word, u_codec_a.u_mlane.stat);
       mlane_reset_checks++;
     end
@@ -926,7 +929,8 @@ module sdl_tb_top #(
     if (mlane_reset_check && edges_b >= 2 && rst_n_b === 1'b0) begin
       check_mlane_reset("end b", u_codec_b.u_mlane.tx_ready, u_codec_b.u_mlane.rx_valid,
                         u_codec_b.u_mlane.mask_change, u_codec_b.u_mlane.link_up,
-                        u_codec_b.u_mlane.dll_reset, u_codec_b.u_mlane.link_restart,
+                        u_codec_b.u_mlane.dll_reset, u_codec_b.u_mlane.dll_reset_next,
+                        u_codec_b.u_mlane.link_restart,
                         u_codec_b.u_mlane.lane_tx_word, u_codec_b.u_mlane.stat);
       mlane_reset_checks++;
     end

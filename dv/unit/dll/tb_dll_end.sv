@@ -12,6 +12,7 @@ module tb_dll_end
     input end_knobs_t knobs,
     input logic link_up,
     input logic dll_reset,
+    input logic dll_reset_next,
     input logic link_restart,
     input logic mask_change,
 
@@ -86,7 +87,7 @@ module tb_dll_end
       .mask_change(mask_change),
       .frame_end_sent(frame_end_sent),
       .link_up(link_up),
-      .dll_reset(dll_reset),
+      .dll_reset_next(dll_reset_next),
       .grant(grant),
       .grant_take(grant_take),
       .refund(refund),
@@ -221,5 +222,10 @@ module tb_dll_end
       .bc_exit(bc_exit),
       .held_max(bc_held_max)
   );
+
+  // CHECKS
+  a_rtx_dll_reset :
+  assert property (@(posedge clk) rtx.dll_reset == dll_reset)
+  else $error("tb_dll_end: DLL reset copy in sdl_rtx differs from the testbench's dll_reset");
 
 endmodule

@@ -20,12 +20,19 @@ module tb_sdl_dll;
   logic [31:0] cycle = '0;
   logic link_up = 1'b0;
   logic dll_reset = 1'b0;
+  logic dll_reset_next = 1'b0;
   logic link_restart = 1'b0;
   logic mask_change_a = 1'b0;
   logic mask_change_b = 1'b0;
 
   always #1.6 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
+
+  // As in the multi-lane layer, dll_reset is the register of dll_reset_next.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dll_reset <= 1'b0;
+    else dll_reset <= dll_reset_next;
+  end
 
   // KNOBS AND FAULTS
   end_knobs_t knobs_a;
@@ -98,6 +105,7 @@ module tb_sdl_dll;
       .knobs(knobs_a),
       .link_up(link_up),
       .dll_reset(dll_reset),
+      .dll_reset_next(dll_reset_next),
       .link_restart(link_restart),
       .mask_change(mask_change_a),
       .tx_words(tx_words_a),
@@ -135,6 +143,7 @@ module tb_sdl_dll;
       .knobs(knobs_b),
       .link_up(link_up),
       .dll_reset(dll_reset),
+      .dll_reset_next(dll_reset_next),
       .link_restart(link_restart),
       .mask_change(mask_change_b),
       .tx_words(tx_words_b),
@@ -613,7 +622,7 @@ module tb_sdl_dll;
   task automatic start();
     rst_n = 1'b0;
     link_up = 1'b0;
-    dll_reset = 1'b0;
+    dll_reset_next = 1'b0;
     mask_change_a = 1'b0;
     mask_change_b = 1'b0;
     repeat (4) @(posedge clk);
@@ -623,15 +632,19 @@ module tb_sdl_dll;
     case_start = cycle;
   endtask
 
+  // A link-up with a DLL reset shows dll_reset_next in the cycle before.
   task automatic link_event(input bit up);
+    if (up) begin
+      dll_reset_next <= 1'b1;
+      @(posedge clk);
+      dll_reset_next <= 1'b0;
+    end
     link_up <= up;
     mask_change_a <= 1'b1;
     mask_change_b <= 1'b1;
-    dll_reset <= up;
     @(posedge clk);
     mask_change_a <= 1'b0;
     mask_change_b <= 1'b0;
-    dll_reset <= 1'b0;
   endtask
 
   // The link comes back without a peer reset, as after a cable outage.
