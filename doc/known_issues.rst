@@ -179,10 +179,11 @@ Weaknesses found by reasoning or by unit harnesses
   ``retry_timing`` (``make test-dll``) measured that step at 2 cycles in the large build
   and 2 to 3 in the small build, against the 3 of the retry budget, so the register would
   put the small build over its budget and was not added.
-- The path from the DLL reset register of ``sdl_mlane_link`` through ``sdl_rtx`` into the
-  held credit of ``sdl_mac`` (+368 ps in the netlist with units kept) is neither
-  registered at a unit boundary nor shown to fit the port budgets of a unit-by-unit
-  layout.
+- The ``link_up`` and ``mask_change`` registers of ``sdl_mlane_link`` reach the credit
+  registers of ``sdl_mac`` through ``sdl_rtx`` (``u_bcast.enable`` to ``grant_take``), at
+  +892 ps and +780 ps in the netlist with units kept. These paths cross three units, so
+  the port budgets of a unit-by-unit layout do not bound them. The DLL reset path of the
+  same kind is registered in ``sdl_rtx`` (:doc:`implementation`).
 - The APB master of the testbench leaves an idle cycle between transfers, so a read of a
   slot table entry right behind a write to it is never driven at the top level. The read
   port's forwarding of that write is checked only in the ``sdl_mac`` unit testbench and by

@@ -95,6 +95,10 @@ asynchronously.
    * - ``dll_reset``
      - out
      - pulse: reset the data link layer, in the first cycle of ``link_up``
+   * - ``dll_reset_next``
+     - out
+     - combinational from ``lane_stat`` and the link registers: ``dll_reset`` of the next
+       cycle, which ``sdl_rtx`` registers into its own copy
    * - ``link_restart``
      - out
      - pulse: the link came up again without a reset, in the first cycle of ``link_up``
@@ -226,6 +230,10 @@ one cycle after its cause.
 - Otherwise ``link_restart`` pulses if the link has been up before since reset.
 - At the first link-up after reset our flag is still set, so the first link-up always
   gives ``dll_reset``.
+
+``dll_reset_next`` is the D input of the ``dll_reset`` register. ``sdl_rtx`` loads its own
+copy of the register from it, and ``sdl_rrx``, ``sdl_mac`` and ``sdl_vcb`` take
+``dll_reset`` itself.
 
 The DLL-fresh flag is set by reset and cleared by ``frame_accepted``. Nothing else sets it
 again, and ``dll_reset`` does not change it.
@@ -405,8 +413,8 @@ Resets
 ------
 
 While ``rst_n`` is low, ``tx_ready``, ``rx_valid``, ``mask_change``, ``link_up``,
-``dll_reset`` and ``link_restart`` are low, ``lane_tx_word`` is IDLE on every lane, both
-masks are empty and the DLL-fresh flag is set. After release the first column is chosen in
+``dll_reset``, ``dll_reset_next`` and ``link_restart`` are low, ``lane_tx_word`` is IDLE on
+every lane, both masks are empty and the DLL-fresh flag is set. After release the first column is chosen in
 the first cycle. Reset of one lane's receive side is seen only through its ``lane_stat``.
 
 Latency and throughput

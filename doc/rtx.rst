@@ -42,7 +42,7 @@ Port                    Dir     Type                  Meaning
 ``frame_end_sent``      in      3 bits                marked words placed on the lanes this cycle
 ``mask_change``         in      1 bit                 pulse, transmit mask changed (``tx_ready`` low)
 ``link_up``             in      1 bit                 link is up
-``dll_reset``           in      1 bit                 pulse, reset the data link layer
+``dll_reset_next``      in      1 bit                 D input of ``dll_reset`` in ``sdl_mlane``
 ``grant``               in      ``sdl_grant_t``       next data frame offered by ``sdl_mac``
 ``grant_take``          out     1 bit                 same cycle: SDF of ``grant`` loaded
 ``refund``              out     ``sdl_vc_words_t``    registered: words of a started frame not sent
@@ -304,6 +304,10 @@ Link down and DLL reset
 While ``link_up`` is low no beat is loaded and no broadcast is accepted. The stream, with
 any frame in progress, continues where it stopped when the link comes back, and the far
 end's NACK then starts an episode as usual.
+
+The unit registers ``dll_reset_next`` into its own ``dll_reset``, on the same reset as the
+register in ``sdl_mlane``, so the two pulse in the same cycle. The path from that pulse
+through ``grant_take`` into ``sdl_mac`` then starts at a register of this unit.
 
 ``dll_reset`` empties the output stage and all three retry buffers and returns every
 number, both windows and the polarity to their initial values. The data frame in progress

@@ -161,9 +161,9 @@ must be low. The sinks check that the codec holds a stalled beat stable and that
 Tests that set ``mlane_reset_check`` (today ``clean_counters``) also check the outputs of
 the ``u_mlane`` instance of each codec at the same edges, against the reset values of
 :doc:`mlane`. While ``rst_n`` is low, ``tx_ready``, ``rx_valid``, ``mask_change``,
-``link_up``, ``dll_reset`` and ``link_restart`` must be low, every ``lane_tx_word`` must be
-IDLE, both masks in ``stat`` must be empty with the DLL-fresh flag set, and no event of
-``stat`` may pulse. These outputs reach no port of the codec, so the ports alone cannot
+``link_up``, ``dll_reset``, ``dll_reset_next`` and ``link_restart`` must be low, every
+``lane_tx_word`` must be IDLE, both masks in ``stat`` must be empty with the DLL-fresh flag
+set, and no event of ``stat`` may pulse. These outputs reach no port of the codec, so the ports alone cannot
 show them.
 
 Tests
