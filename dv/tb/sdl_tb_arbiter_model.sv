@@ -12,10 +12,16 @@ module sdl_tb_arbiter_model #(
     input logic [NL-1:0] word_valid,  // transmit words of this end, from the lane monitors
     input sdl_pkg::sdl_word_t [NL-1:0] word,
     input logic [NL-1:0] word_err,
+    input logic [NL-1:0] tx_en,
     input axis_req_t [NV-1:0] s_axis_req,
     input axis_rsp_t [NV-1:0] s_axis_rsp,
+    input sdl_pkg::sdl_apb_req_t apb_req,
+    input sdl_pkg::sdl_apb_rsp_t apb_rsp,
     input logic slot_tick,
     input longint unsigned far_credit[sdl_pkg::MAX_VCS],  // credit of the far end's new FCTs
+    input int unsigned far_restarts,  // sequence restarts of the far wire monitor
+    input bit far_restart_pending,
+    input bit restart_pending,  // this end's wire monitor waits for a sequence restart
     input int unsigned far_delay,  // cable cycles from the far end
     input bit check_enable
 );
@@ -25,17 +31,21 @@ module sdl_tb_arbiter_model #(
   import sdl_tb_pkg::*;
 
   // PIPELINE FIGURES
-  // A frame start loaded by sdl_rtx in cycle x reaches the lanes in x + 2 or x + 3 (strobe
-  // phase), is on the PHY two cycles later and is decoded here three cycles after that.
-  // Words already loaded ahead of it (the rest of the output stage, the gearbox queue and a
-  // CC or ALIGN column) can add up to LOAD_EXTRA. The grant follows the state of two cycles
-  // before the load.
+  // A column chosen by sdl_mlane in cycle c is on the lanes in c + 1, on the PHY in c + 3
+  // and decoded here in c + 6. A start word loaded by sdl_rtx in cycle x is on tx_words in
+  // x + 1, so its column is chosen in x + 1 at the earliest. At most PIPE_WORDS words (the
+  // two-beat output stage and the gearbox queue) wait between the load and a column, so
+  // the word PIPE_WORDS places ahead of the start word was in a column chosen by x.
   localparam int unsigned PHY_TO_MODEL = 3;
-  localparam int unsigned LOAD_TO_MODEL = 7;
-  localparam int unsigned LOAD_EXTRA = NL > 1 ? 9 : 13;
+  localparam int unsigned COLUMN_TO_MODEL = 6;
+  localparam int unsigned LOAD_TO_MODEL = COLUMN_TO_MODEL + 1;
   localparam int unsigned GRANT_STATE = 2;
-  localparam int unsigned WINDOW_EARLY = LOAD_TO_MODEL + LOAD_EXTRA + GRANT_STATE + 1;
-  localparam int unsigned WINDOW_LATE = LOAD_TO_MODEL + GRANT_STATE - 1;
+  localparam int unsigned PIPE_WORDS = NL + 4 * DP;
+  localparam int unsigned STATE_LATE = LOAD_TO_MODEL + GRANT_STATE - 1;  // one cycle of margin
+  localparam int unsigned STATE_FAR = 64;  // earliest state while too few words are known
+  // The window used before the decision time was pinned, kept for comparison only.
+  localparam int unsigned OLD_EARLY = LOAD_TO_MODEL + (NL > 1 ? 9 : 13) + GRANT_STATE + 1;
+  localparam int unsigned OLD_LATE = LOAD_TO_MODEL + GRANT_STATE - 1;
   // An END decoded in cycle e reaches the bandwidth counters at about e - 4, and the grant
   // that follows it on the line used the counters of about two cycles before its own load.
   // Frames whose END lies in the band below may or may not have been counted.
@@ -43,6 +53,8 @@ module sdl_tb_arbiter_model #(
   localparam int unsigned BW_NEVER = 2;  // END after s - 2 is not counted
   localparam int unsigned FAR_EXTRA = 40;  // FCT decode to credit, upper bound
   localparam int unsigned HISTORY = 512;
+  localparam int unsigned RESEND_CYCLES = 2048;  // far resend after our NACK, upper bound
+  localparam int unsigned RESTART_HOLDOFF = 128;
 
   // REGISTER COPIES
   int unsigned priority_level[MAX_VCS];
@@ -53,10 +65,26 @@ module sdl_tb_arbiter_model #(
   bit slot_external = 0;
   int unsigned slot_period = 31250;
   logic [MAX_VCS-1:0] slot_table[SLOTS];
+  logic [31:0] shadow[1024];  // raw register words, for byte strobes
   longint unsigned holdoff_until = 0;
   int unsigned slot_tolerance = 1;
+  int unsigned register_writes = 0;
 
-  initial begin
+  function automatic logic [31:0] reset_value(input logic [11:0] address);
+    if (address == 12'h01C) return 32'd31250;
+    if (address >= 12'h300 && address < 12'h380) begin
+      case (address[3:0])
+        4'h0: return {16'd0, 8'(256 / NV), 5'd0, address[7:4] == 0 ? 3'd7 : 3'd0};
+        4'h4: return 32'h8000_7FFF;
+        4'h8: return 32'h0000_FFFF;
+        default: return '0;
+      endcase
+    end
+    if (address >= 12'h400 && address < 12'h500) return '1;
+    return '0;
+  endfunction
+
+  function automatic void reset_registers();
     for (int v = 0; v < MAX_VCS; v++) begin
       priority_level[v] = v == 0 ? 7 : 0;
       reservation[v] = 256 / NV;
@@ -65,15 +93,21 @@ module sdl_tb_arbiter_model #(
       under_time[v] = 16'hFFFF;
     end
     foreach (slot_table[s]) slot_table[s] = '1;
-  end
+    foreach (shadow[i]) shadow[i] = reset_value(12'(4 * i));
+    slot_external = 0;
+    slot_period = 31250;
+  endfunction
+
+  initial reset_registers();
 
   function automatic int signed16(input logic [15:0] value);
     return int'($signed(value));
   endfunction
 
-  // Called by a test after each APB write of this end, with the register map offsets.
+  // Full register words, at the end of the access phase of each APB write of this end.
   function automatic void write_register(input logic [11:0] address, input logic [31:0] value);
     int unsigned v;
+    register_writes++;
     // A period write moves only future boundaries, which the slot tolerance covers.
     if (address != 12'h01C) holdoff_until = cycle + 40;
     if (address == 12'h018) slot_external = value[0];
@@ -97,15 +131,29 @@ module sdl_tb_arbiter_model #(
     end
   endfunction
 
+  function automatic void apb_step();
+    logic [31:0] merged;
+    int unsigned index;
+    if (apb_req.psel !== 1'b1 || apb_req.penable !== 1'b1 || apb_req.pwrite !== 1'b1) return;
+    if (apb_rsp.pready !== 1'b1 || apb_rsp.pslverr !== 1'b0) return;
+    if (apb_req.paddr[1:0] != 0) return;
+    index = apb_req.paddr[11:2];
+    merged = shadow[index];
+    for (int b = 0; b < 4; b++) if (apb_req.pstrb[b]) merged[8*b+:8] = apb_req.pwdata[8*b+:8];
+    shadow[index] = merged;
+    write_register(apb_req.paddr, merged);
+  endfunction
+
   // CYCLES AND HISTORY
   // cycle counts clk edges, and the state "of cycle t" is what the MAC sees in that cycle
   longint unsigned cycle = 0;
   longint unsigned zero_cycle = 0;  // first cycle after reset
   bit out_of_reset = 0;
-  longint unsigned accepted[MAX_VCS];  // words accepted on the port, cumulative
+  longint unsigned accepted[MAX_VCS];  // words accepted on the port since reset
   longint unsigned accepted_at[HISTORY][MAX_VCS];
   longint unsigned far_at[HISTORY][MAX_VCS];
   logic [MAX_VCS-1:0] mask_at[HISTORY];
+  longint unsigned packet_ends[MAX_VCS][$];  // accepted count after each tlast beat
 
   initial foreach (accepted[v]) accepted[v] = 0;
 
@@ -178,6 +226,7 @@ module sdl_tb_arbiter_model #(
   // BANDWIDTH CREDIT
   typedef logic [MAX_VCS-1:0][31:0] counters_t;
   int bw[MAX_VCS];
+  bit bw_known = 1;  // cleared by a peer reset, whose lost frames were counted unseen
   counters_t bw_after[$];  // counters after each new data frame, in END order
   longint unsigned bw_end[$];
   longint unsigned overuse_events[MAX_VCS][$];
@@ -186,13 +235,20 @@ module sdl_tb_arbiter_model #(
   bit at_max[MAX_VCS];
   bit underuse_flagged[MAX_VCS];
 
-  initial begin
+  function automatic void reset_bandwidth();
     foreach (bw[v]) begin
       bw[v] = 0;
       at_max[v] = 0;
       underuse_flagged[v] = 0;
+      overuse_events[v].delete();
+      underuse_events[v].delete();
     end
-  end
+    bw_after.delete();
+    bw_end.delete();
+    bw_known = 1;
+  endfunction
+
+  initial reset_bandwidth();
 
   // The MAC sees the update of an END decoded in cycle e at about e - 4.
   function automatic void bw_update(input int unsigned vc, input int unsigned words,
@@ -263,6 +319,7 @@ module sdl_tb_arbiter_model #(
   } frame_t;
 
   frame_t frames[$];  // new data frames, in order
+  int unsigned epoch_frame = 0;  // first frame since the last reset of the data link layer
   longint unsigned sent[MAX_VCS];  // payload words of new data frames, cumulative
   longint unsigned frames_per_vc[MAX_VCS];
   bit data_open = 0;
@@ -275,6 +332,7 @@ module sdl_tb_arbiter_model #(
   longint unsigned last_start = 0;  // cycle of the latest new SDF
   int unsigned last_start_vc = 0;
   longint unsigned fct_starts[$];  // cycles of SFCT words
+  longint unsigned word_cycles[$];  // decode cycles of the latest words of sdl_rtx
 
   initial begin
     foreach (sent[v]) begin
@@ -297,6 +355,139 @@ module sdl_tb_arbiter_model #(
     return 0;
   endfunction
 
+  // WORDS TAKEN FROM THE VC BUFFERS
+  // Since the last reset of the data link layer, a VC has given sent_epoch words to new
+  // frames after a start point in its port stream. A peer reset moves the start point to
+  // the commit point, and past the rest of a packet cut there, which the model knows only
+  // to within the words that were still between sdl_rtx and the lanes. The two bounds
+  // follow both ends of that range, and a bound waits for the packet end that it needs.
+  longint unsigned sent_epoch[MAX_VCS];
+  longint unsigned base_low[MAX_VCS];
+  longint unsigned base_high[MAX_VCS];
+  bit base_low_waits[MAX_VCS];
+  bit base_high_waits[MAX_VCS];
+
+  initial begin
+    foreach (sent_epoch[v]) begin
+      sent_epoch[v] = 0;
+      base_low[v] = 0;
+      base_high[v] = 0;
+      base_low_waits[v] = 0;
+      base_high_waits[v] = 0;
+    end
+  end
+
+  // Packet end at or after a point, or 0 with found clear while it has not been accepted.
+  function automatic longint unsigned end_from(input int unsigned vc, input longint unsigned point,
+                                               output bit found);
+    found = 1;
+    if (point == 0) return 0;
+    for (int i = 0; i < packet_ends[vc].size(); i++)
+      if (packet_ends[vc][i] >= point) return packet_ends[vc][i];
+    found = 0;
+    return point;
+  endfunction
+
+  function automatic void settle_bases();
+    bit found;
+    longint unsigned point;
+    for (int v = 0; v < NV; v++) begin
+      if (base_low_waits[v]) begin
+        point = end_from(v, base_low[v], found);
+        if (found) begin
+          base_low[v] = point;
+          base_low_waits[v] = 0;
+        end
+      end
+      if (base_high_waits[v]) begin
+        point = end_from(v, base_high[v], found);
+        if (found) begin
+          base_high[v] = point;
+          base_high_waits[v] = 0;
+        end
+      end
+    end
+  endfunction
+
+  // RESYNCHRONIZATION
+  // After an abort the frames whose END had been loaded but never reached the lanes are
+  // sent again with numbers the model has not seen, ahead of any new decision. Their words
+  // fit in the transmit pipeline, so new frames are not checked until that many words of
+  // them have passed.
+  int unsigned unchecked_words = 0;
+  longint unsigned credit_hold_until = 0;  // our NACK delays FCTs from the far end
+  longint unsigned credit_hold[MAX_VCS];
+  longint unsigned far_epoch = 0;  // first cycle of the far end's current credit
+  int unsigned far_restarts_seen = 0;
+  logic [NL-1:0] lane_down = '0;
+  bit restart_armed = 0;
+  bit restart_done = 0;
+  int unsigned dll_restarts = 0;
+  int unsigned aborts = 0;
+  int unsigned nacks_sent = 0;
+
+  function automatic void restart_epoch();
+    longint unsigned low;
+    longint unsigned high;
+    dll_restarts++;
+    last_d = '1;
+    for (int v = 0; v < NV; v++) begin
+      low = base_low[v] + sent_epoch[v];
+      high = base_high[v] + sent_epoch[v] + PIPE_WORDS;
+      if (high > accepted[v]) high = accepted[v];
+      if (low > high) low = high;
+      base_low[v] = low;
+      base_high[v] = high;
+      base_low_waits[v] = 1;
+      base_high_waits[v] = 1;
+      sent_epoch[v] = 0;
+    end
+    settle_bases();
+    epoch_frame = frames.size();
+    bw_known = 0;
+    unchecked_words = 0;
+    holdoff_until = cycle + RESTART_HOLDOFF;
+  endfunction
+
+  function automatic void core_reset();
+    foreach (accepted[v]) begin
+      accepted[v] = 0;
+      sent_epoch[v] = 0;
+      base_low[v] = 0;
+      base_high[v] = 0;
+      base_low_waits[v] = 0;
+      base_high_waits[v] = 0;
+      packet_ends[v].delete();
+    end
+    reset_registers();
+    reset_bandwidth();
+    last_d = '1;
+    data_open = 0;
+    other_open = 0;
+    bc_open = 0;
+    word_cycles.delete();
+    epoch_frame = frames.size();
+    unchecked_words = 0;
+    credit_hold_until = 0;
+    slot = 0;
+    tick_pending = 0;
+    restart_done = restart_pending;
+    restart_armed = 0;
+  endfunction
+
+  // A sequence restart is taken at the first start word numbered 0 with polarity 0 (or an
+  // idle frame naming 127 for both spaces) once every lane has stopped carrying link words.
+  function automatic void restart_step(input sdl_cw_e kind, input logic [15:0] param);
+    bit fresh;
+    if (!restart_armed) return;
+    if (kind == CW_SIF) fresh = param == 16'h7F7F;
+    else fresh = param[SEQ_W-1:0] == 0 && !param[7];
+    if (!fresh) return;
+    restart_armed = 0;
+    restart_done = 1;
+    restart_epoch();
+  endfunction
+
   function automatic void close_frame();
     logic [SEQ_W-1:0] seq;
     frame_t frame;
@@ -309,8 +500,10 @@ module sdl_tb_arbiter_model #(
       frame.cut_possible = open_words < MAX_FRAME_WORDS && cut_possible(frame.vc, cycle);
       frames.push_back(frame);
       sent[frame.vc] += open_words;
+      sent_epoch[frame.vc] += open_words;
       frames_per_vc[frame.vc]++;
       bw_update(frame.vc, open_words, cycle);
+      unchecked_words = unchecked_words > open_words + 2 ? unchecked_words - open_words - 2 : 0;
     end
     if (is_new(seq)) last_d = seq;
     data_open  = 0;
@@ -318,11 +511,12 @@ module sdl_tb_arbiter_model #(
   endfunction
 
   function automatic void take_word(input sdl_word_t w);
+    sdl_cw_e kind;
     if (is_cw(w)) begin
-      case (cw_of(
-          w.data
-      ))
+      kind = cw_of(w.data);
+      case (kind)
         CW_SDF: begin
+          restart_step(kind, cw_param(w.data));
           data_open  = 1;
           other_open = 0;
           open_param = cw_param(w.data);
@@ -335,11 +529,12 @@ module sdl_tb_arbiter_model #(
           end
         end
         CW_SFCT, CW_SIF: begin
+          restart_step(kind, cw_param(w.data));
           data_open  = 0;
           other_open = 1;
           open_param = cw_param(w.data);
           open_words = 0;
-          if (cw_of(w.data) == CW_SIF) open_param[SEQ_W-1:0] = last_d;
+          if (kind == CW_SIF) open_param[SEQ_W-1:0] = last_d;
           else fct_starts.push_back(cycle);
           if (fct_starts.size() > 256) void'(fct_starts.pop_front());
         end
@@ -348,26 +543,47 @@ module sdl_tb_arbiter_model #(
           if (bc_open) bc_open = 0;
           else if (data_open || other_open) close_frame();
         end
+        CW_NACK: nack_sent();
         default: ;
       endcase
     end else if (!bc_open && data_open) begin
       open_words++;
     end
+    word_cycles.push_back(cycle);
+    if (word_cycles.size() > 64) void'(word_cycles.pop_front());
+  endfunction
+
+  // Frames from the far end after the one that our NACK rejects arrive only with the
+  // resend, so their FCTs no longer count as surely received.
+  function automatic void nack_sent();
+    nacks_sent++;
+    if (credit_hold_until < cycle) begin
+      for (int v = 0; v < NV; v++) credit_hold[v] = far_words(v, cycle - far_delay - FAR_EXTRA);
+    end
+    credit_hold_until = cycle + 2 * far_delay + RESEND_CYCLES;
   endfunction
 
   // ARBITRATION CHECK
   // Every VC has an upper and a lower bound on its words ready less the held words and on
   // its credit. The chosen VC must have been possible (upper bounds at least 1, slot
   // allowed at some cycle near the state cycle), and no VC that was surely eligible (lower
-  // bounds at least 1, slot allowed throughout) may take precedence over it.
+  // bounds at least 1, slot allowed throughout) may take precedence over it. The state
+  // cycle lies between the bound from the words ahead and the fixed pipeline delay.
   int unsigned checked = 0;
-  int unsigned nominal_match = 0;
   int unsigned skipped = 0;
+  int unsigned skipped_resend = 0;  // possibly a frame sent again after an abort
   int unsigned faults = 0;
-  localparam int unsigned WINDOW = WINDOW_EARLY - WINDOW_LATE + 1;
-  int eligible[WINDOW][MAX_VCS];  // 2 sure, 1 possible, 0 not, by cycle in the window
+  int unsigned old_window_passes = 0;  // faults that the former fixed window accepts
+  int unsigned pinned = 0;  // frames placed by the words ahead
+  int unsigned earliest_only = 0;  // frames allowed at the earliest state cycle only
+  int window_sizes[$];
+  int eligible[];  // 2 sure, 1 possible, 0 not, by state cycle from first_state and VC
+  longint unsigned first_state = 0;
   longint held[MAX_VCS];
   bit recent_cut[MAX_VCS];
+  bit trace = 0;
+
+  initial trace = $test$plusargs("ARBITER_TRACE");
 
   function automatic int counter_of(input counters_t counters, input int unsigned vc);
     return int'($signed(counters[vc]));
@@ -376,12 +592,13 @@ module sdl_tb_arbiter_model #(
   function automatic bit precedes(input int unsigned a, input int unsigned b,
                                   input counters_t counters);
     if (priority_level[a] != priority_level[b]) return priority_level[a] > priority_level[b];
+    if (!bw_known) return 0;
     if (counters[a] != counters[b]) return counter_of(counters, a) > counter_of(counters, b);
     return a < b;
   endfunction
 
   function automatic longint far_words(input int unsigned vc, input longint unsigned when);
-    if (when + HISTORY <= cycle || when > cycle) return 0;
+    if (when + HISTORY <= cycle || when > cycle || when < far_epoch) return 0;
     return longint'(far_at[when%HISTORY][vc]);
   endfunction
 
@@ -403,7 +620,7 @@ module sdl_tb_arbiter_model #(
       held[v] = 0;
       recent_cut[v] = 0;
     end
-    for (int i = frames.size() - 1; i >= 0; i--) begin
+    for (int i = frames.size() - 1; i >= int'(epoch_frame); i--) begin
       if (frames[i].finish + 24 < cycle) break;
       held[frames[i].vc] += frames[i].words;
       if (frames[i].cut_possible) recent_cut[frames[i].vc] = 1;
@@ -411,35 +628,54 @@ module sdl_tb_arbiter_model #(
     foreach (held[v]) if (recent_cut[v]) held[v] += MAX_FRAME_WORDS;
   endfunction
 
+  // TXB_WORDS_READY counts a beat from the cycle after it is accepted.
   function automatic int eligibility(input int unsigned vc, input longint unsigned t);
     longint ready_high;
     longint ready_low;
     longint credit_high;
     longint credit_low;
-    ready_high  = longint'(accepted_at[t%HISTORY][vc]) - longint'(sent[vc]);
-    ready_low   = ready_high - held[vc];
-    credit_high = far_words(vc, t - far_delay) - longint'(sent[vc]);
-    credit_low  = far_words(vc, t - far_delay - FAR_EXTRA) - longint'(sent[vc]);
+    longint words;
+    words = longint'(accepted_at[(t-1)%HISTORY][vc]);
+    ready_high = base_low_waits[vc] ? 0 : words - longint'(base_low[vc] + sent_epoch[vc]);
+    ready_low = base_high_waits[vc] ? 0 : words - longint'(base_high[vc] + sent_epoch[vc]);
+    ready_low -= held[vc];
+    credit_high = far_words(vc, t - far_delay) - longint'(sent_epoch[vc]);
+    credit_low = far_words(vc, t - far_delay - FAR_EXTRA);
+    if (credit_hold_until >= t && longint'(credit_hold[vc]) < credit_low)
+      credit_low = longint'(credit_hold[vc]);
+    credit_low -= longint'(sent_epoch[vc]);
     if (recent_cut[vc]) credit_low -= MAX_FRAME_WORDS;
+    if (far_restart_pending) begin
+      credit_high = MAX_FRAME_WORDS;
+      credit_low = 0;
+    end
     if (ready_high < 1 || credit_high < 1 || !slot_allows(vc, t, 0)) return 0;
     if (ready_low >= 1 && credit_low >= 1 && slot_allows(vc, t, 1)) return 2;
     return 1;
   endfunction
 
-  function automatic bit choice_allowed(input int unsigned vc, input int unsigned index,
+  function automatic bit choice_allowed(input int unsigned vc, input longint unsigned t,
                                         input counters_t counters);
-    if (eligible[index][vc] == 0) return 0;
+    int unsigned index;
+    index = int'(t - first_state);
+    if (eligible[index*MAX_VCS+vc] == 0) return 0;
     for (int w = 0; w < NV; w++) begin
       if (w == vc) continue;
-      if (eligible[index][w] == 2 && precedes(w, vc, counters)) return 0;
+      if (eligible[index*MAX_VCS+w] == 2 && precedes(w, vc, counters)) return 0;
     end
     return 1;
   endfunction
 
-  function automatic string describe_state(input int unsigned index, input counters_t counters);
-    longint unsigned t;
+  function automatic bit allowed_at(input int unsigned vc, input longint unsigned t,
+                                    input counters_t options[$]);
+    foreach (options[i]) if (choice_allowed(vc, t, options[i])) return 1;
+    return 0;
+  endfunction
+
+  function automatic string describe_state(input longint unsigned t, input counters_t counters);
     string text = "";
-    t = cycle - WINDOW_EARLY + index;
+    int unsigned index;
+    index = int'(t - first_state);
     for (int v = 0; v < NV; v++) begin
       text = {
         text,
@@ -450,12 +686,12 @@ module sdl_tb_arbiter_model #(
             counter_of(
                 counters, v
             ),
-            longint'(accepted_at[t%HISTORY][v]) - longint'(sent[v]),
+            longint'(accepted_at[(t-1)%HISTORY][v]) - longint'(base_low[v] + sent_epoch[v]),
             far_words(
                 v, t - far_delay
-            ) - longint'(sent[v]),
+            ) - longint'(sent_epoch[v]),
             mask_at[t%HISTORY][v],
-            eligible[index][v]
+            eligible[index*MAX_VCS+v]
         )
       };
     end
@@ -466,12 +702,34 @@ module sdl_tb_arbiter_model #(
     counters_t options[$];
     counters_t sure;
     bit allowed = 0;
-    int unsigned nominal;
-    if (!check_enable || cycle < holdoff_until + WINDOW_EARLY || cycle < 2 * HISTORY) begin
+    bit old_allowed = 0;
+    bit later_allowed = 0;
+    longint unsigned earliest;
+    longint unsigned latest;
+    longint unsigned scan_from;
+    int states;
+    if (!check_enable || rst_n !== 1'b1 || cycle < holdoff_until + STATE_FAR ||
+        cycle < 2 * HISTORY) begin
       skipped++;
       return;
     end
+    if (unchecked_words > 0) begin
+      skipped_resend++;
+      return;
+    end
     checked++;
+
+    // state window
+    latest = cycle - STATE_LATE;
+    if (word_cycles.size() >= PIPE_WORDS) begin
+      earliest = word_cycles[word_cycles.size()-PIPE_WORDS] - COLUMN_TO_MODEL - GRANT_STATE;
+      pinned++;
+    end else begin
+      earliest = cycle - STATE_FAR;
+    end
+    if (earliest > latest) earliest = latest;
+    window_sizes.push_back(int'(latest - earliest) + 1);
+    if (window_sizes.size() > 4096) void'(window_sizes.pop_front());
 
     // bandwidth counters with and without the frames in the band
     sure = '0;
@@ -483,81 +741,137 @@ module sdl_tb_arbiter_model #(
     end
 
     find_held();
-    for (int index = 0; index < WINDOW; index++) begin
-      for (int v = 0; v < NV; v++) begin
-        eligible[index][v] = eligibility(v, cycle - WINDOW_EARLY + index);
-      end
+    scan_from = earliest < cycle - OLD_EARLY ? earliest : cycle - OLD_EARLY;
+    first_state = scan_from;
+    states = int'(latest - scan_from) + 1;
+    eligible = new[states * MAX_VCS];
+    for (int index = 0; index < states; index++) begin
+      for (int v = 0; v < NV; v++) eligible[index*MAX_VCS+v] = eligibility(v, scan_from + index);
     end
 
-    nominal = WINDOW / 2;
-    if (choice_allowed(vc, nominal, options[0])) nominal_match++;
-    for (int index = 0; index < WINDOW && !allowed; index++) begin
-      foreach (options[i]) begin
-        if (choice_allowed(vc, index, options[i])) begin
-          allowed = 1;
-          break;
+    for (longint unsigned t = earliest; t <= latest && !allowed; t++) begin
+      if (allowed_at(vc, t, options)) begin
+        allowed = 1;
+        if (t == earliest) begin
+          for (longint unsigned u = earliest + 1; u <= latest; u++)
+            if (allowed_at(vc, u, options)) later_allowed = 1;
+          if (!later_allowed) earliest_only++;
         end
       end
     end
-    if (!allowed) begin
-      faults++;
-      tb_error($sformatf(
-               "%s: frame of vc%0d decoded in cycle %0d was not the arbiter's choice for any state from cycle %0d to %0d",
-               NAME,
-               vc,
-               cycle,
-               cycle - WINDOW_EARLY,
-               cycle - WINDOW_LATE
-               ));
-      if (faults <= 5)
-        tb_note($sformatf(
-                "%s: state of cycle %0d:%s",
-                NAME,
-                cycle - WINDOW_EARLY + nominal,
-                describe_state(
-                    nominal, options[0]
-                )
-                ));
+    if (trace)
+      tb_note($sformatf(
+              "%s: vc%0d SDF decoded in %0d, state window %0d to %0d, %s",
+              NAME,
+              vc,
+              cycle,
+              earliest,
+              latest,
+              allowed ? "allowed" : "not allowed"
+              ));
+    if (allowed) return;
+
+    for (longint unsigned t = cycle - OLD_EARLY; t <= cycle - OLD_LATE; t++)
+      if (allowed_at(vc, t, options)) old_allowed = 1;
+    if (old_allowed) old_window_passes++;
+    faults++;
+    tb_error($sformatf(
+             "%s: frame of vc%0d decoded in cycle %0d was not the arbiter's choice for any state from cycle %0d to %0d%s",
+             NAME,
+             vc,
+             cycle,
+             earliest,
+             latest,
+             old_allowed ? " (the former window would accept it)" : ""
+             ));
+    if (faults <= 5) begin
+      tb_note($sformatf("%s: state of cycle %0d:%s", NAME, earliest, describe_state(
+              earliest, options[0])));
+      tb_note($sformatf("%s: state of cycle %0d:%s", NAME, latest, describe_state(
+              latest, options[0])));
     end
   endfunction
 
   function automatic string summary();
+    int widest = 0;
+    longint total = 0;
+    foreach (window_sizes[i]) begin
+      total += window_sizes[i];
+      if (window_sizes[i] > widest) widest = window_sizes[i];
+    end
     return $sformatf(
-        "%s: %0d new data frames, %0d checked, %0d matched at the nominal cycle, %0d skipped, %0d faults",
+        "%s: %0d new data frames, %0d checked (%0d placed by the words ahead, mean window %0.1f, widest %0d, %0d allowed at the earliest cycle only), %0d skipped, %0d skipped after aborts, %0d aborts, %0d NACKs sent, %0d restarts, %0d faults (%0d within the former window)",
         NAME,
         frames.size(),
         checked,
-        nominal_match,
+        pinned,
+        window_sizes.size() == 0 ? 0.0 : real'(total) / real'(window_sizes.size()),
+        widest,
+        earliest_only,
         skipped,
-        faults
+        skipped_resend,
+        aborts,
+        nacks_sent,
+        dll_restarts,
+        faults,
+        old_window_passes
     );
   endfunction
 
   // MAIN
+  function automatic bit lane_layer_word(input sdl_word_t w);
+    if (!is_cw(w)) return 0;
+    case (cw_of(
+        w.data
+    ))
+      CW_INIT1, CW_INIT2, CW_INIT3, CW_LOS, CW_STANDBY: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit is_fill(input sdl_word_t w);
+    return is_cw(w) && cw_of(w.data) inside {CW_IDLE, CW_CC};
+  endfunction
+
   always @(posedge clk) begin
     bit abort_seen;
     cycle++;
     if (rst_n !== 1'b1) begin
       out_of_reset = 0;
+      core_reset();
     end else if (!out_of_reset) begin
       out_of_reset = 1;
       zero_cycle = cycle + 1;
       period_base = zero_cycle + 1;
       next_cut = slot_period == 0 ? 0 : period_base + slot_period;
+      holdoff_until = cycle + RESTART_HOLDOFF;
+    end
+    if (!restart_pending) restart_done = 0;
+    if (far_restarts != far_restarts_seen) begin
+      far_restarts_seen = far_restarts;
+      far_epoch = cycle;
     end
 
+    if (rst_n === 1'b1) apb_step();
     for (int v = 0; v < NV; v++) begin
-      if (s_axis_req[v].tvalid === 1'b1 && s_axis_rsp[v].tready === 1'b1)
+      if (s_axis_req[v].tvalid === 1'b1 && s_axis_rsp[v].tready === 1'b1) begin
         accepted[v] += beat_words(s_axis_req[v]);
+        if (s_axis_req[v].tlast === 1'b1) begin
+          packet_ends[v].push_back(accepted[v]);
+          if (packet_ends[v].size() > 256) void'(packet_ends[v].pop_front());
+        end
+      end
       accepted_at[cycle%HISTORY][v] = accepted[v];
       far_at[cycle%HISTORY][v] = far_credit[v];
     end
+    settle_bases();
     if (out_of_reset) slot_step();
     else mask_at[cycle%HISTORY] = '1;
     underuse_step();
 
     abort_seen = 0;
     for (int l = 0; l < NL; l++) begin
+      if (tx_en[l] !== 1'b1) lane_down[l] = 1'b1;
       if (word_valid[l] !== 1'b1) continue;
       if (word_err[l]) begin
         data_open  = 0;
@@ -565,14 +879,20 @@ module sdl_tb_arbiter_model #(
         bc_open    = 0;
       end else if (is_cw(word[l]) && cw_of(word[l].data) == CW_ALIGN) begin
         if (word[l].data[20]) abort_seen = 1;
-      end else begin
+      end else if (lane_layer_word(word[l])) begin
+        lane_down[l] = 1'b1;
+      end else if (!is_fill(word[l])) begin
+        lane_down[l] = 1'b0;
         take_word(word[l]);
       end
     end
+    if (lane_down == '1 && restart_pending && !restart_done) restart_armed = 1;
     if (abort_seen) begin
+      aborts++;
       data_open  = 0;
       other_open = 0;
       bc_open    = 0;
+      unchecked_words = PIPE_WORDS + 2;
     end
   end
 

@@ -947,13 +947,23 @@ module sdl_tb_top #(
   end
 
   // SCHEDULER MODELS
-  // Each end's arbiter model takes the far end's FCT credit from the far wire monitor.
-  bit arbiter_checks = 0;
+  // Each end's arbiter model takes the far end's FCT credit and sequence restarts from the
+  // far wire monitor, and its own restart expectation from its own wire monitor.
+  bit arbiter_checks = 1;
   longint unsigned far_credit_a[MAX_VCS];
   longint unsigned far_credit_b[MAX_VCS];
+  int unsigned far_restarts_a, far_restarts_b;
+  bit far_restart_pending_a, far_restart_pending_b;
+  bit restart_pending_a, restart_pending_b;
 
   assign far_credit_a = u_link_b.credit_words;
   assign far_credit_b = u_link_a.credit_words;
+  assign far_restarts_a = u_link_b.restarts;
+  assign far_restarts_b = u_link_a.restarts;
+  assign far_restart_pending_a = u_link_b.restart_pending_d;
+  assign far_restart_pending_b = u_link_a.restart_pending_d;
+  assign restart_pending_a = u_link_a.restart_pending_d;
+  assign restart_pending_b = u_link_b.restart_pending_d;
 
   sdl_tb_arbiter_model #(
       .NL(NL),
@@ -968,10 +978,16 @@ module sdl_tb_top #(
       .word_valid(word_valid_a),
       .word(word_a),
       .word_err(word_err_a),
+      .tx_en(tx_en_a),
       .s_axis_req(s_axis_req_a),
       .s_axis_rsp(s_axis_rsp_a),
+      .apb_req(apb_req_a),
+      .apb_rsp(apb_rsp_a),
       .slot_tick(slot_tick_a),
       .far_credit(far_credit_a),
+      .far_restarts(far_restarts_a),
+      .far_restart_pending(far_restart_pending_a),
+      .restart_pending(restart_pending_a),
       .far_delay(cable_delay[1][0]),
       .check_enable(arbiter_checks)
   );
@@ -989,10 +1005,16 @@ module sdl_tb_top #(
       .word_valid(word_valid_b),
       .word(word_b),
       .word_err(word_err_b),
+      .tx_en(tx_en_b),
       .s_axis_req(s_axis_req_b),
       .s_axis_rsp(s_axis_rsp_b),
+      .apb_req(apb_req_b),
+      .apb_rsp(apb_rsp_b),
       .slot_tick(slot_tick_b),
       .far_credit(far_credit_b),
+      .far_restarts(far_restarts_b),
+      .far_restart_pending(far_restart_pending_b),
+      .restart_pending(restart_pending_b),
       .far_delay(cable_delay[0][0]),
       .check_enable(arbiter_checks)
   );
@@ -1499,6 +1521,8 @@ module sdl_tb_top #(
                u_link_a.sent_words[v], u_link_b.credit_words[v], u_link_b.sent_words[v],
                u_link_a.credit_words[v]);
     end
+    $display("%s", u_arbiter_a.summary());
+    $display("%s", u_arbiter_b.summary());
     $display("reset port checks %0d, cycles %0d", reset_checks, cycle_count);
     if (error_count == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, error_count);

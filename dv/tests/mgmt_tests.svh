@@ -1243,6 +1243,8 @@ task automatic test_credit_violation();
 
   // the testbench's own credit invariant would flag what this test provokes
   credit_check = 0;
+  // The forged FCT gives credit that the arbiter models cannot see on the far wire.
+  arbiter_checks = 0;
   source_enable[0][VIOLATION_VC] = 1;
   source_min_bytes[0][VIOLATION_VC] = PACKET_BYTES;
   source_max_bytes[0][VIOLATION_VC] = PACKET_BYTES;

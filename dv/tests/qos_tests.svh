@@ -18,13 +18,8 @@ localparam int unsigned FRAME_CYCLES = BUILD_SMALL ? 132 : 33;
 
 task automatic qos_write(input int unsigned which, input logic [11:0] address,
                          input logic [31:0] value);
-  if (which == 0) begin
-    u_apb_a.write(address, value);
-    u_arbiter_a.write_register(address, value);
-  end else begin
-    u_apb_b.write(address, value);
-    u_arbiter_b.write_register(address, value);
-  end
+  if (which == 0) u_apb_a.write(address, value);
+  else u_apb_b.write(address, value);
 endtask
 
 task automatic set_qos(input int unsigned which, input int unsigned vc,
