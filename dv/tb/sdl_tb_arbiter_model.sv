@@ -19,6 +19,7 @@ module sdl_tb_arbiter_model #(
     input sdl_pkg::sdl_apb_rsp_t apb_rsp,
     input logic slot_tick,
     input longint unsigned far_credit[sdl_pkg::MAX_VCS],  // credit of the far end's new FCTs
+    input longint unsigned far_credit_at_d[1<<sdl_pkg::SEQ_W][sdl_pkg::MAX_VCS],  // by D number
     input int unsigned far_restarts,  // sequence restarts of the far wire monitor
     input bit far_restart_pending,
     input bit restart_pending,  // this end's wire monitor waits for a sequence restart
@@ -46,14 +47,12 @@ module sdl_tb_arbiter_model #(
   // The window used before the decision time was pinned, kept for comparison only.
   localparam int unsigned OLD_EARLY = LOAD_TO_MODEL + (NL > 1 ? 9 : 13) + GRANT_STATE + 1;
   localparam int unsigned OLD_LATE = LOAD_TO_MODEL + GRANT_STATE - 1;
-  // An END decoded in cycle e reaches the bandwidth counters at about e - 4, and the grant
-  // that follows it on the line used the counters of about two cycles before its own load.
-  // Frames whose END lies in the band below may or may not have been counted.
-  localparam int unsigned BW_SURE = 8;  // END at or before s - 8 is counted
-  localparam int unsigned BW_NEVER = 2;  // END after s - 2 is not counted
-  localparam int unsigned FAR_EXTRA = 40;  // FCT decode to credit, upper bound
+  // frame_done is registered one cycle after its END is loaded and reaches the counters
+  // two cycles later, and the END is decoded here seven cycles after its load at the
+  // earliest, so an END decoded in cycle e is in the counters from e - 4 at the latest. One
+  // cycle of margin is added.
+  localparam int unsigned BW_LEAD = 3;
   localparam int unsigned HISTORY = 512;
-  localparam int unsigned RESEND_CYCLES = 2048;  // far resend after our NACK, upper bound
   localparam int unsigned RESTART_HOLDOFF = 128;
 
   // REGISTER COPIES
@@ -95,7 +94,7 @@ module sdl_tb_arbiter_model #(
     foreach (slot_table[s]) slot_table[s] = '1;
     foreach (shadow[i]) shadow[i] = reset_value(12'(4 * i));
     slot_external = 0;
-    slot_period = 31250;
+    slot_period   = 31250;
   endfunction
 
   initial reset_registers();
@@ -137,7 +136,7 @@ module sdl_tb_arbiter_model #(
     if (apb_req.psel !== 1'b1 || apb_req.penable !== 1'b1 || apb_req.pwrite !== 1'b1) return;
     if (apb_rsp.pready !== 1'b1 || apb_rsp.pslverr !== 1'b0) return;
     if (apb_req.paddr[1:0] != 0) return;
-    index = apb_req.paddr[11:2];
+    index  = apb_req.paddr[11:2];
     merged = shadow[index];
     for (int b = 0; b < 4; b++) if (apb_req.pstrb[b]) merged[8*b+:8] = apb_req.pwdata[8*b+:8];
     shadow[index] = merged;
@@ -152,6 +151,7 @@ module sdl_tb_arbiter_model #(
   longint unsigned accepted[MAX_VCS];  // words accepted on the port since reset
   longint unsigned accepted_at[HISTORY][MAX_VCS];
   longint unsigned far_at[HISTORY][MAX_VCS];
+  longint unsigned acked_at[HISTORY][MAX_VCS];
   logic [MAX_VCS-1:0] mask_at[HISTORY];
   longint unsigned packet_ends[MAX_VCS][$];  // accepted count after each tlast beat
 
@@ -229,6 +229,7 @@ module sdl_tb_arbiter_model #(
   bit bw_known = 1;  // cleared by a peer reset, whose lost frames were counted unseen
   counters_t bw_after[$];  // counters after each new data frame, in END order
   longint unsigned bw_end[$];
+  counters_t bw_before;  // counters before the oldest entry of bw_after
   longint unsigned overuse_events[MAX_VCS][$];
   longint unsigned underuse_events[MAX_VCS][$];
   longint unsigned at_max_since[MAX_VCS];
@@ -245,7 +246,8 @@ module sdl_tb_arbiter_model #(
     end
     bw_after.delete();
     bw_end.delete();
-    bw_known = 1;
+    bw_before = '0;
+    bw_known  = 1;
   endfunction
 
   initial reset_bandwidth();
@@ -275,10 +277,12 @@ module sdl_tb_arbiter_model #(
       bw[v] = next;
     end
     for (int v = 0; v < MAX_VCS; v++) counters[v] = bw[v];
+    if (trace)
+      tb_note($sformatf("%s: END of vc%0d, %0d words, decoded in %0d", NAME, vc, words, decoded));
     bw_after.push_back(counters);
     bw_end.push_back(decoded);
     while (bw_after.size() > 16) begin
-      void'(bw_after.pop_front());
+      bw_before = bw_after.pop_front();
       void'(bw_end.pop_front());
     end
   endfunction
@@ -383,7 +387,7 @@ module sdl_tb_arbiter_model #(
     found = 1;
     if (point == 0) return 0;
     for (int i = 0; i < packet_ends[vc].size(); i++)
-      if (packet_ends[vc][i] >= point) return packet_ends[vc][i];
+    if (packet_ends[vc][i] >= point) return packet_ends[vc][i];
     found = 0;
     return point;
   endfunction
@@ -410,13 +414,30 @@ module sdl_tb_arbiter_model #(
   endfunction
 
   // RESYNCHRONIZATION
+  // A new data frame that is cut on the line (by an abort, a lane error or the link going
+  // down) may have had its END loaded, and so been committed, with only part of its words
+  // seen here. It is sent again whole ahead of any new frame, unless a peer reset comes
+  // first, so its words count as possibly committed until the next new frame closes.
+  localparam int unsigned LANE_WORDS = 3 * NL;  // recalled column and the lane stages
+  longint unsigned cut_words[MAX_VCS];
+
+  initial foreach (cut_words[v]) cut_words[v] = 0;
+
+  function automatic void note_cut();
+    int unsigned vc;
+    if (!data_open || !is_new(open_param[SEQ_W-1:0])) return;
+    vc = open_param[10:8];
+    if (open_words > cut_words[vc]) cut_words[vc] = open_words;
+  endfunction
+
   // After an abort the frames whose END had been loaded but never reached the lanes are
   // sent again with numbers the model has not seen, ahead of any new decision. Their words
   // fit in the transmit pipeline, so new frames are not checked until that many words of
   // them have passed.
   int unsigned unchecked_words = 0;
-  longint unsigned credit_hold_until = 0;  // our NACK delays FCTs from the far end
-  longint unsigned credit_hold[MAX_VCS];
+  longint unsigned acked_credit[MAX_VCS];  // far credit up to the D number of our last ACK
+
+  initial foreach (acked_credit[v]) acked_credit[v] = 0;
   longint unsigned far_epoch = 0;  // first cycle of the far end's current credit
   int unsigned far_restarts_seen = 0;
   logic [NL-1:0] lane_down = '0;
@@ -430,10 +451,14 @@ module sdl_tb_arbiter_model #(
     longint unsigned low;
     longint unsigned high;
     dll_restarts++;
+    if (trace) tb_note($sformatf("%s: sequence restart in %0d", NAME, cycle));
+    note_cut();
+    data_open = 0;
     last_d = '1;
     for (int v = 0; v < NV; v++) begin
       low = base_low[v] + sent_epoch[v];
-      high = base_high[v] + sent_epoch[v] + PIPE_WORDS;
+      high = base_high[v] + sent_epoch[v] + PIPE_WORDS + LANE_WORDS + cut_words[v];
+      cut_words[v] = 0;
       if (high > accepted[v]) high = accepted[v];
       if (low > high) low = high;
       base_low[v] = low;
@@ -452,6 +477,7 @@ module sdl_tb_arbiter_model #(
   function automatic void core_reset();
     foreach (accepted[v]) begin
       accepted[v] = 0;
+      cut_words[v] = 0;
       sent_epoch[v] = 0;
       base_low[v] = 0;
       base_high[v] = 0;
@@ -468,7 +494,7 @@ module sdl_tb_arbiter_model #(
     word_cycles.delete();
     epoch_frame = frames.size();
     unchecked_words = 0;
-    credit_hold_until = 0;
+    foreach (acked_credit[v]) acked_credit[v] = 0;
     slot = 0;
     tick_pending = 0;
     restart_done = restart_pending;
@@ -484,7 +510,7 @@ module sdl_tb_arbiter_model #(
     else fresh = param[SEQ_W-1:0] == 0 && !param[7];
     if (!fresh) return;
     restart_armed = 0;
-    restart_done = 1;
+    restart_done  = 1;
     restart_epoch();
   endfunction
 
@@ -499,6 +525,7 @@ module sdl_tb_arbiter_model #(
       frame.words = open_words;
       frame.cut_possible = open_words < MAX_FRAME_WORDS && cut_possible(frame.vc, cycle);
       frames.push_back(frame);
+      foreach (cut_words[v]) cut_words[v] = 0;
       sent[frame.vc] += open_words;
       sent_epoch[frame.vc] += open_words;
       frames_per_vc[frame.vc]++;
@@ -543,7 +570,12 @@ module sdl_tb_arbiter_model #(
           if (bc_open) bc_open = 0;
           else if (data_open || other_open) close_frame();
         end
-        CW_NACK: nack_sent();
+        CW_ACK:  if (!cw_param(w.data) [7]) own_ack(cw_param(w.data) [SEQ_W-1:0]);
+        CW_NACK: begin
+          nacks_sent++;
+          if (trace) tb_note($sformatf("%s: NACK %0d sent", NAME, cw_param(w.data) [SEQ_W-1:0]));
+          own_ack(cw_param(w.data) [SEQ_W-1:0]);
+        end
         default: ;
       endcase
     end else if (!bc_open && data_open) begin
@@ -553,14 +585,12 @@ module sdl_tb_arbiter_model #(
     if (word_cycles.size() > 64) void'(word_cycles.pop_front());
   endfunction
 
-  // Frames from the far end after the one that our NACK rejects arrive only with the
-  // resend, so their FCTs no longer count as surely received.
-  function automatic void nack_sent();
-    nacks_sent++;
-    if (credit_hold_until < cycle) begin
-      for (int v = 0; v < NV; v++) credit_hold[v] = far_words(v, cycle - far_delay - FAR_EXTRA);
-    end
-    credit_hold_until = cycle + 2 * far_delay + RESEND_CYCLES;
+  // Our ACK or NACK names the last far D frame that our receiver took, so every FCT up to
+  // that frame has reached the MAC. FCTs after it may still be lost on the line.
+  function automatic void own_ack(input logic [SEQ_W-1:0] number);
+    if (far_restart_pending || cycle < far_epoch + RESTART_HOLDOFF) return;
+    for (int v = 0; v < NV; v++)
+    if (far_credit_at_d[number][v] > acked_credit[v]) acked_credit[v] = far_credit_at_d[number][v];
   endfunction
 
   // ARBITRATION CHECK
@@ -602,6 +632,11 @@ module sdl_tb_arbiter_model #(
     return longint'(far_at[when%HISTORY][vc]);
   endfunction
 
+  function automatic longint acked_words(input int unsigned vc, input longint unsigned when);
+    if (when + HISTORY <= cycle || when > cycle || when < far_epoch) return 0;
+    return longint'(acked_at[when%HISTORY][vc]);
+  endfunction
+
   function automatic bit slot_allows(input int unsigned vc, input longint unsigned when,
                                      input bit entire);
     bit any = 0;
@@ -629,26 +664,30 @@ module sdl_tb_arbiter_model #(
   endfunction
 
   // TXB_WORDS_READY counts a beat from the cycle after it is accepted.
-  function automatic int eligibility(input int unsigned vc, input longint unsigned t);
-    longint ready_high;
-    longint ready_low;
-    longint credit_high;
-    longint credit_low;
+  function automatic void bounds(input int unsigned vc, input longint unsigned t,
+                                 output longint ready_low, output longint ready_high,
+                                 output longint credit_low, output longint credit_high);
     longint words;
     words = longint'(accepted_at[(t-1)%HISTORY][vc]);
     ready_high = base_low_waits[vc] ? 0 : words - longint'(base_low[vc] + sent_epoch[vc]);
     ready_low = base_high_waits[vc] ? 0 : words - longint'(base_high[vc] + sent_epoch[vc]);
     ready_low -= held[vc];
     credit_high = far_words(vc, t - far_delay) - longint'(sent_epoch[vc]);
-    credit_low = far_words(vc, t - far_delay - FAR_EXTRA);
-    if (credit_hold_until >= t && longint'(credit_hold[vc]) < credit_low)
-      credit_low = longint'(credit_hold[vc]);
+    credit_low  = acked_words(vc, t);
     credit_low -= longint'(sent_epoch[vc]);
     if (recent_cut[vc]) credit_low -= MAX_FRAME_WORDS;
     if (far_restart_pending) begin
       credit_high = MAX_FRAME_WORDS;
-      credit_low = 0;
+      credit_low  = 0;
     end
+  endfunction
+
+  function automatic int eligibility(input int unsigned vc, input longint unsigned t);
+    longint ready_high;
+    longint ready_low;
+    longint credit_high;
+    longint credit_low;
+    bounds(vc, t, ready_low, ready_high, credit_low, credit_high);
     if (ready_high < 1 || credit_high < 1 || !slot_allows(vc, t, 0)) return 0;
     if (ready_low >= 1 && credit_low >= 1 && slot_allows(vc, t, 1)) return 2;
     return 1;
@@ -666,8 +705,21 @@ module sdl_tb_arbiter_model #(
     return 1;
   endfunction
 
-  function automatic bit allowed_at(input int unsigned vc, input longint unsigned t,
-                                    input counters_t options[$]);
+  // Counter values that the MAC may have used in state cycle t, the first of them sure. An
+  // END decoded after t + BW_LEAD may have waited behind other words in the transmit
+  // pipeline, so the counters with and without it are both tried, up to the SDF checked.
+  function automatic void counter_options(input longint unsigned t, output counters_t options[$]);
+    counters_t sure;
+    options.delete();
+    sure = bw_before;
+    foreach (bw_end[i]) if (bw_end[i] <= t + BW_LEAD) sure = bw_after[i];
+    options.push_back(sure);
+    foreach (bw_end[i]) if (bw_end[i] > t + BW_LEAD) options.push_back(bw_after[i]);
+  endfunction
+
+  function automatic bit allowed_at(input int unsigned vc, input longint unsigned t);
+    counters_t options[$];
+    counter_options(t, options);
     foreach (options[i]) if (choice_allowed(vc, t, options[i])) return 1;
     return 0;
   endfunction
@@ -675,21 +727,26 @@ module sdl_tb_arbiter_model #(
   function automatic string describe_state(input longint unsigned t, input counters_t counters);
     string text = "";
     int unsigned index;
+    longint ready_low;
+    longint ready_high;
+    longint credit_low;
+    longint credit_high;
     index = int'(t - first_state);
     for (int v = 0; v < NV; v++) begin
+      bounds(v, t, ready_low, ready_high, credit_low, credit_high);
       text = {
         text,
         $sformatf(
-            " vc%0d[p%0d bw %0d ready %0d credit %0d slot %b elig %0d]",
+            " vc%0d[p%0d bw %0d ready %0d..%0d credit %0d..%0d slot %b elig %0d]",
             v,
             priority_level[v],
             counter_of(
                 counters, v
             ),
-            longint'(accepted_at[(t-1)%HISTORY][v]) - longint'(base_low[v] + sent_epoch[v]),
-            far_words(
-                v, t - far_delay
-            ) - longint'(sent_epoch[v]),
+            ready_low,
+            ready_high,
+            credit_low,
+            credit_high,
             mask_at[t%HISTORY][v],
             eligible[index*MAX_VCS+v]
         )
@@ -700,7 +757,6 @@ module sdl_tb_arbiter_model #(
 
   function automatic void check_start(input int unsigned vc);
     counters_t options[$];
-    counters_t sure;
     bit allowed = 0;
     bit old_allowed = 0;
     bit later_allowed = 0;
@@ -731,15 +787,6 @@ module sdl_tb_arbiter_model #(
     window_sizes.push_back(int'(latest - earliest) + 1);
     if (window_sizes.size() > 4096) void'(window_sizes.pop_front());
 
-    // bandwidth counters with and without the frames in the band
-    sure = '0;
-    for (int i = 0; i < bw_end.size(); i++) if (bw_end[i] + BW_SURE <= cycle) sure = bw_after[i];
-    options.push_back(sure);
-    for (int i = 0; i < bw_end.size(); i++) begin
-      if (bw_end[i] + BW_SURE > cycle && bw_end[i] + BW_NEVER <= cycle)
-        options.push_back(bw_after[i]);
-    end
-
     find_held();
     scan_from = earliest < cycle - OLD_EARLY ? earliest : cycle - OLD_EARLY;
     first_state = scan_from;
@@ -750,11 +797,11 @@ module sdl_tb_arbiter_model #(
     end
 
     for (longint unsigned t = earliest; t <= latest && !allowed; t++) begin
-      if (allowed_at(vc, t, options)) begin
+      if (allowed_at(vc, t)) begin
         allowed = 1;
         if (t == earliest) begin
           for (longint unsigned u = earliest + 1; u <= latest; u++)
-            if (allowed_at(vc, u, options)) later_allowed = 1;
+          if (allowed_at(vc, u)) later_allowed = 1;
           if (!later_allowed) earliest_only++;
         end
       end
@@ -772,7 +819,7 @@ module sdl_tb_arbiter_model #(
     if (allowed) return;
 
     for (longint unsigned t = cycle - OLD_EARLY; t <= cycle - OLD_LATE; t++)
-      if (allowed_at(vc, t, options)) old_allowed = 1;
+    if (allowed_at(vc, t)) old_allowed = 1;
     if (old_allowed) old_window_passes++;
     faults++;
     tb_error($sformatf(
@@ -785,10 +832,12 @@ module sdl_tb_arbiter_model #(
              old_allowed ? " (the former window would accept it)" : ""
              ));
     if (faults <= 5) begin
-      tb_note($sformatf("%s: state of cycle %0d:%s", NAME, earliest, describe_state(
-              earliest, options[0])));
-      tb_note($sformatf("%s: state of cycle %0d:%s", NAME, latest, describe_state(
-              latest, options[0])));
+      counter_options(earliest, options);
+      tb_note($sformatf(
+              "%s: state of cycle %0d:%s", NAME, earliest, describe_state(earliest, options[0])));
+      counter_options(latest, options);
+      tb_note($sformatf(
+              "%s: state of cycle %0d:%s", NAME, latest, describe_state(latest, options[0])));
     end
   endfunction
 
@@ -850,6 +899,7 @@ module sdl_tb_arbiter_model #(
     if (far_restarts != far_restarts_seen) begin
       far_restarts_seen = far_restarts;
       far_epoch = cycle;
+      foreach (acked_credit[v]) acked_credit[v] = 0;
     end
 
     if (rst_n === 1'b1) apb_step();
@@ -874,6 +924,7 @@ module sdl_tb_arbiter_model #(
       if (tx_en[l] !== 1'b1) lane_down[l] = 1'b1;
       if (word_valid[l] !== 1'b1) continue;
       if (word_err[l]) begin
+        note_cut();
         data_open  = 0;
         other_open = 0;
         bc_open    = 0;
@@ -889,11 +940,14 @@ module sdl_tb_arbiter_model #(
     if (lane_down == '1 && restart_pending && !restart_done) restart_armed = 1;
     if (abort_seen) begin
       aborts++;
+      if (trace) tb_note($sformatf("%s: abort in %0d", NAME, cycle));
+      note_cut();
       data_open  = 0;
       other_open = 0;
       bc_open    = 0;
       unchecked_words = PIPE_WORDS + 2;
     end
+    for (int v = 0; v < MAX_VCS; v++) acked_at[cycle%HISTORY][v] = acked_credit[v];
   end
 
 endmodule

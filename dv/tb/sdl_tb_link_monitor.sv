@@ -39,6 +39,7 @@ module sdl_tb_link_monitor #(
   int unsigned frame_faults = 0;
   longint unsigned sent_words[MAX_VCS];  // payload words of first transmissions
   longint unsigned credit_words[MAX_VCS];  // credit granted by first FCT transmissions
+  longint unsigned credit_at_d[SEQ_MOD][MAX_VCS];  // credit_words after each new D number
   longint unsigned sent_bytes[MAX_VCS];  // data characters of first transmissions
   longint unsigned sent_ends[MAX_VCS];  // EOP and EEP markers of first transmissions
   int unsigned packet_words[MAX_VCS];  // words of the open packet in first transmissions
@@ -200,6 +201,7 @@ module sdl_tb_link_monitor #(
   localparam int unsigned STALL_WORDS = 2000;
 
   initial begin
+    foreach (credit_at_d[n, v]) credit_at_d[n][v] = 0;
     foreach (sent_words[v]) begin
       sent_words[v] = 0;
       credit_words[v] = 0;
@@ -239,6 +241,7 @@ module sdl_tb_link_monitor #(
     restarts++;
     last_d = '1;
     polarity_seen = 0;
+    foreach (credit_at_d[n, v]) credit_at_d[n][v] = 0;
     foreach (sent_words[v]) begin
       sent_words[v] = 0;
       credit_words[v] = 0;
@@ -377,6 +380,8 @@ module sdl_tb_link_monitor #(
       end
       default: ;
     endcase
+    if (open_kind inside {OPEN_DATA, OPEN_FCT} && kind != 1)
+      foreach (credit_words[v]) credit_at_d[seq][v] = credit_words[v];
     open_kind = OPEN_NONE;
   endfunction
 

@@ -949,15 +949,19 @@ module sdl_tb_top #(
   // SCHEDULER MODELS
   // Each end's arbiter model takes the far end's FCT credit and sequence restarts from the
   // far wire monitor, and its own restart expectation from its own wire monitor.
-  bit arbiter_checks = 1;
+  bit arbiter_checks[ENDS] = '{1, 1};
   longint unsigned far_credit_a[MAX_VCS];
   longint unsigned far_credit_b[MAX_VCS];
+  longint unsigned far_credit_at_d_a[1<<SEQ_W][MAX_VCS];
+  longint unsigned far_credit_at_d_b[1<<SEQ_W][MAX_VCS];
   int unsigned far_restarts_a, far_restarts_b;
   bit far_restart_pending_a, far_restart_pending_b;
   bit restart_pending_a, restart_pending_b;
 
   assign far_credit_a = u_link_b.credit_words;
   assign far_credit_b = u_link_a.credit_words;
+  assign far_credit_at_d_a = u_link_b.credit_at_d;
+  assign far_credit_at_d_b = u_link_a.credit_at_d;
   assign far_restarts_a = u_link_b.restarts;
   assign far_restarts_b = u_link_a.restarts;
   assign far_restart_pending_a = u_link_b.restart_pending_d;
@@ -985,11 +989,12 @@ module sdl_tb_top #(
       .apb_rsp(apb_rsp_a),
       .slot_tick(slot_tick_a),
       .far_credit(far_credit_a),
+      .far_credit_at_d(far_credit_at_d_a),
       .far_restarts(far_restarts_a),
       .far_restart_pending(far_restart_pending_a),
       .restart_pending(restart_pending_a),
       .far_delay(cable_delay[1][0]),
-      .check_enable(arbiter_checks)
+      .check_enable(arbiter_checks[0])
   );
 
   sdl_tb_arbiter_model #(
@@ -1012,11 +1017,12 @@ module sdl_tb_top #(
       .apb_rsp(apb_rsp_b),
       .slot_tick(slot_tick_b),
       .far_credit(far_credit_b),
+      .far_credit_at_d(far_credit_at_d_b),
       .far_restarts(far_restarts_b),
       .far_restart_pending(far_restart_pending_b),
       .restart_pending(restart_pending_b),
       .far_delay(cable_delay[0][0]),
-      .check_enable(arbiter_checks)
+      .check_enable(arbiter_checks[1])
   );
 
   // TEST HELPERS

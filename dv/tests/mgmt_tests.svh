@@ -1243,8 +1243,6 @@ task automatic test_credit_violation();
 
   // the testbench's own credit invariant would flag what this test provokes
   credit_check = 0;
-  // The forged FCT gives credit that the arbiter models cannot see on the far wire.
-  arbiter_checks = 0;
   source_enable[0][VIOLATION_VC] = 1;
   source_min_bytes[0][VIOLATION_VC] = PACKET_BYTES;
   source_max_bytes[0][VIOLATION_VC] = PACKET_BYTES;
@@ -1273,7 +1271,10 @@ task automatic test_credit_violation();
   expect_register(0, vc_credit(VIOLATION_VC), 0, '1, "credit used up");
   for (int v = 0; v < NV; v++) expect_register(1, credit_viol(v), 0, '1, "within credit so far");
 
-  // VC0 traffic makes b return VC0 credit, and the next such FCT is forged.
+  // VC0 traffic makes b return VC0 credit, and the next such FCT is forged. End a's arbiter
+  // model stops here, because from the forged FCT on, end a holds credit on both VCs that
+  // differs from what the far wire monitor decodes.
+  arbiter_checks[0] = 0;
   arm_credit_boost(1, DONOR_VC, VIOLATION_VC, FORGED_UNITS);
   source_enable[0][DONOR_VC] = 1;
   source_min_bytes[0][DONOR_VC] = 1;

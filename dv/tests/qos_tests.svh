@@ -105,7 +105,6 @@ task automatic test_share(input bit external_slots);
     u_arbiter_a.slot_tolerance = 3;
   end
   for (int v = 0; v < NV; v++) saturate_vc(0, v, 0);
-  arbiter_checks = 1;
   wait_frames(300, 100_000);
 
   first = u_arbiter_a.frames.size();
@@ -152,7 +151,6 @@ task automatic test_single_100m();
   real words_per_cycle;
   wait_link_up(50_000, "reset");
   saturate_vc(0, 1, 0);
-  arbiter_checks = 1;
   cycles(3_000);
   first_words = u_arbiter_a.sent[1];
   first_cycle = u_arbiter_a.cycle;
@@ -332,7 +330,6 @@ task automatic test_slot_tick();
   wait_link_up(50_000, "reset");
   setup_slot_table();
   qos_write(0, REG_SLOT_CTRL, 32'd1);
-  arbiter_checks = 1;
   cycles(3_000);
   // Each pass of the sweep starts one cycle later, so offsets that the pipeline skips on
   // one pass are met on another.
@@ -372,7 +369,6 @@ task automatic test_slot_timer();
   setup_slot_table();
   u_arbiter_a.slot_tolerance = 3;
   qos_write(0, REG_SLOT_PERIOD, 32'(period));
-  arbiter_checks = 1;
   cycles(3_000);
   // Nested broadcasts and FCTs move the frames at random, so the timer sweep may need
   // several passes to meet every offset.
@@ -445,7 +441,6 @@ task automatic test_priority(input bit external_slots);
     qos_write(0, REG_SLOT_PERIOD, 32'd613);
     u_arbiter_a.slot_tolerance = 3;
   end
-  arbiter_checks = 1;
   cycles(BUILD_SMALL ? 120_000 : 60_000);
   ticking = 0;
   for (int v = 0; v < NV; v++)
@@ -524,7 +519,6 @@ task automatic test_flags();
     if (v == HOG_VC || v == IDLE_VC || v >= 5) continue;
     saturate_vc(0, v, 60);
   end
-  arbiter_checks = 1;
 
   // both flags raised
   cycles(8_000);
