@@ -150,21 +150,30 @@ run_one() {
   cp -r rtl "$dir/rtl"
 
   # APPLY
-  now=$(sed -n "${line}p" "$dir/$file")
-  if [ "$now" != "$old" ]; then
-    # The line has moved: the nearest copy of its text is taken.
-    line=$(grep -n -x -F -- "$old" "$dir/$file" | cut -d: -f1 |
-      awk -v n="$line" '{ d = $1 - n; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = $1 } }
-        END { print at }')
-    if [ -z "$line" ]; then
-      echo "LINE GONE" > "$dir/verdict"
+  # A fault that spans several lines is a patch beside the table, named in place of a file.
+  if [[ "$file" == *.patch ]]; then
+    if ! patch -s -p1 -d "$dir" < "$root/$file" > "$dir/patch.log" 2>&1; then
+      echo "PATCH FAILED" > "$dir/verdict"
       echo $((SECONDS - start)) > "$dir/seconds"
       return
     fi
+  else
+    now=$(sed -n "${line}p" "$dir/$file")
+    if [ "$now" != "$old" ]; then
+      # The line has moved: the nearest copy of its text is taken.
+      line=$(grep -n -x -F -- "$old" "$dir/$file" | cut -d: -f1 |
+        awk -v n="$line" '{ d = $1 - n; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = $1 } }
+          END { print at }')
+      if [ -z "$line" ]; then
+        echo "LINE GONE" > "$dir/verdict"
+        echo $((SECONDS - start)) > "$dir/seconds"
+        return
+      fi
+    fi
+    echo "$line" > "$dir/line"
+    NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
+      "$dir/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/$file"
   fi
-  echo "$line" > "$dir/line"
-  NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
-    "$dir/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/$file"
 
   # EQUIVALENCE FIRST
   # A row listed as equivalent is compared with the original module before anything is
