@@ -68,18 +68,14 @@ Not yet tested
 --------------
 
 - Lane skew above 8 words.
-- The arbiter model handles no reset, retry or lane loss, so the per-frame arbiter check
-  runs only in error-free tests. It accepts a decision from anywhere in its window, so an
-  arbiter late by up to about 10 cycles passes, and lateness is caught only at slot
-  boundaries. A version of the model that follows retry episodes, resets and lane loss and
-  takes a window of s-14 to s-8 cycles before the SDF in the large build (s-18 to s-8 in
-  the small one) passed 63 of the 64 tests of the small build's list, the other being
-  ``credit_violation``, whose forged credit it cannot see. In the large build it rejected a frame in
-  eight of the first 102 runs of the list (``interrupts``, ``reset_access``,
-  ``reset_lanes``, ``retry_control_words``, ``retry_full_reconnect``, ``rx_reset``,
-  ``traffic_mixed`` and ``frame_counts`` seed 67), each a frame whose VC was not the
-  model's choice anywhere in its window. Whether the window or the RTL is wrong has not been
-  traced, so that version is not part of the testbench.
+- The per-frame arbiter check leaves about five cycles of slack in the large build with
+  four lanes, because its window is bounded by the transmit pipeline's capacity and that
+  pipeline is nearly empty there. After a peer reset it checks priority levels only, and
+  while credit comes back freshly a VC counts as possibly eligible only, because the lower
+  bound on credit follows the end's own ACK numbers. An arbiter that decides three cycles
+  late is caught in the large build (mutant m35) but passes ``qos_priority`` and
+  ``qos_priority_tick`` in the small build, where eight cycles late is caught (m36). The
+  limits of the check are in :doc:`verification`, section Scheduler model and tests.
 - The ``sdl_mac`` unit testbench's cycle model was written with the RTL at hand, so it is
   not an independent model in the sense of the verification plan. The top-level arbiter
   model is independent.

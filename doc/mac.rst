@@ -106,6 +106,25 @@ twice. In every other cycle the grant follows the state two cycles earlier and m
 from cycle to cycle. ``sdl_rtx`` uses ``grant.vc`` and ``grant.len`` of the cycle in which it
 asserts ``grant_take``.
 
+Decision time
+~~~~~~~~~~~~~
+
+Seen at ``phy_tx_data``, the decision for a new data frame is placed as follows. The SDF is
+loaded by ``sdl_rtx`` in some cycle x with the grant of that cycle, so the frame is
+decided by the state of cycle x - 2. The SDF is on ``tx_words`` in x + 1, its column is
+chosen in x + 1 at the earliest, and the first half of a column chosen in cycle c is on
+``phy_tx_data`` in c + 3. At most NL + 4 x DP words of ``sdl_rtx`` (12 in the large build,
+5 in the small build) fit between the load and the column choice, in the two-beat output
+stage and the gearbox queue. The word of ``sdl_rtx`` that went out that many words ahead
+of the SDF was therefore in a column chosen by cycle x. Words are counted in stream order
+over all lanes. IDLE, CC, ALIGN and lane words are not counted, and neither is the ALIGN
+word of a resend.
+
+For an SDF whose first half is on ``phy_tx_data`` in cycle p, with that earlier word's
+first half on ``phy_tx_data`` in cycle q, the deciding state is that of a cycle from
+q - 5 to p - 6. With every lane carrying data words, q is p - 6 in the large build and
+p - 10 in the small build.
+
 Bandwidth credit
 ----------------
 

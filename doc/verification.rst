@@ -420,7 +420,6 @@ Not yet covered
 ~~~~~~~~~~~~~~~
 
 - Multi-lane: skew above 8 words.
-- The arbiter model checks error-free tests only (see `Scheduler model and tests`_).
 - The reset port checks sample at clock edges only, from the third edge after power-up,
   because a register with an asynchronous reset takes its reset value only at the first
   clock edge when the reset is low from time zero.
@@ -1108,9 +1107,9 @@ Scheduler model and tests
 Each end has an arbiter model (``dv/tb/sdl_tb_arbiter_model.sv``) beside the top-level
 testbench. It sees only what is visible outside the codec: the end's own transmit words
 from the lane monitors, the beats accepted on its AXI4-Stream slave ports, ``slot_tick``,
-the credit that the far wire monitor has decoded from the far end's new FCTs, and the
-QoS and slot registers as the test writes them (``qos_write`` passes every APB write of a
-QoS test to the model as well). From these it keeps, per VC:
+the credit that the far wire monitor has decoded from the far end's new FCTs, and every
+APB write that completes on the end's own register port (taken at the end of its access
+phase, with ``PSTRB``). From these it keeps, per VC:
 
 - the words accepted on the port (DP words per beat, floor(n/4) + 1 words for a ``tlast``
   beat of n bytes) and the payload words of every new data frame, whose difference is the
@@ -1126,46 +1125,61 @@ QoS test to the model as well). From these it keeps, per VC:
 A new data frame is an SDF that carries the next D number. Resends are not arbitrated and
 are not checked.
 
+The data available at a state cycle t counts the beats accepted up to t - 1, because
+``txb_words_ready`` counts a beat from the cycle after it is accepted (see :doc:`vcb`).
+
 Decision window
 ~~~~~~~~~~~~~~~
 
-The model decodes a word three cycles after its first half is on the PHY. The MAC grant
-follows the state of two cycles before the SDF is loaded, and a loaded word reaches the
-PHY after the figures of :doc:`rtx`, :doc:`mlane` and :doc:`lane`. The state that chose a
-frame decoded in cycle s therefore lies in this window:
+The model decodes a word three cycles after its first half is on the PHY, so the decision
+time of :doc:`mac` places the state that chose a frame as follows. For an SDF decoded in
+cycle s, with the word of ``sdl_rtx`` NL + 4 x DP words ahead of it decoded in cycle d,
+the state cycle lies from d - 8 to s - 9. We add one cycle of margin on the late side,
+giving the window d - 8 to s - 8. The early side has no margin, because it follows from
+the sizes of the transmit pipeline alone, and it is the side on which an arbiter that
+decides late shows. Until NL + 4 x DP words have been seen since reset the window opens
+to s - 64.
 
 .. list-table::
    :header-rows: 1
 
-   * - Segment
+   * - Window for the state cycle
      - Large build
      - Small build
-   * - grant state to SDF loaded
-     - 2
-     - 2
-   * - loaded to the lanes (output register, strobe phase)
-     - 2 to 3
-     - 2 to 3
-   * - words loaded ahead (output stage, gearbox queue, a CC or ALIGN column)
-     - 0 to 8
-     - 0 to 12
-   * - lanes to PHY, PHY to model
-     - 5
-     - 5
-   * - window for the state cycle, with one cycle of margin each side
+   * - every lane carrying data words
+     - s - 14 to s - 8
+     - s - 18 to s - 8
+   * - the former fixed window, from the pipeline figures without the words ahead
      - s - 19 to s - 8
      - s - 23 to s - 8
 
-The bandwidth counters lag their END by the MAC's two update stages, so a frame whose END
-is decoded at s - 8 or earlier is counted and one decoded after s - 2 is not. Frames in
-between are tried both ways. With back-to-back frames the previous frame is therefore
-never counted in the next decision, as the grant pipeline in :doc:`mac` implies.
+The words ahead place the decision exactly only when the pipeline is full. By the
+figures of :doc:`rtx` the small build's output stage fills to two words whenever the frame
+builder keeps up, so we expect its decisions at or next to the early end of the window.
+In the large build with four lanes the output stage holds one beat and the gearbox queue
+at most two words, so decisions lie near the late end and the early end leaves about five
+cycles of slack. With fewer lanes in the mask the words ahead take longer to leave and the
+window widens with them. The model prints the mean and widest window of each test.
+
+``frame_done`` is registered one cycle after its END is loaded and reaches the bandwidth
+counters two cycles later (see :doc:`rtx` and :doc:`mac`), and an END is decoded at least
+seven cycles after its load. An END decoded in cycle e is therefore in the counters from
+e - 4 at the latest. For a state cycle t the model takes every frame whose END was decoded
+by t + 3 as counted, which leaves one cycle of margin. A later END ahead of the SDF may
+have waited behind other words in the transmit pipeline, so the counters with and without
+each such frame are both tried. The rule depends on the state cycle, because the window
+is up to seven cycles wide and a frame can be counted at its late end and not at its
+early end.
 
 The data available and the credit are given as two bounds. The upper bound uses every
 accepted word and every FCT decoded on the far wire up to the state cycle less the cable
 delay. The lower bound also subtracts the words of frames of the VC that ended in the last
-24 cycles (the MAC holds a taken frame's length until it is reported), 64 words more after
-a frame that a slot boundary may have cut, and uses only FCTs decoded 40 cycles earlier.
+24 cycles (the MAC holds a taken frame's length until it is reported), and 64 words more
+after a frame that a slot boundary may have cut. Its credit counts only the FCTs up to the
+far D frame named by the latest ACK or NACK on the end's own wire. The far wire monitor
+records its credit count at every new D number, and the end's receiver has taken every
+far frame up to the number that it acknowledges, while an FCT after it may still be lost
+on the line and arrive only with the far end's resend.
 A slot is allowed surely when the mask allows the VC from one cycle before the state cycle
 to one after (three with the internal timer, whose phase after a period write is known only
 to that tolerance), and possibly when it allows it in any of those cycles.
@@ -1173,16 +1187,188 @@ to that tolerance), and possibly when it allows it in any of those cycles.
 A frame passes when, for some cycle of the window and one of the counter choices, its VC was
 possibly eligible and no VC that was surely eligible came before it by priority, then
 larger bandwidth counter, then lower VC number. Otherwise the model reports the frame with
-the state of the middle of the window. The model also counts the frames that pass at the
-middle cycle alone. Checks pause for 40 cycles after every register write except one to
+the states of both ends of the window, and says whether the former fixed window would have
+accepted it. The model also counts the frames that pass at the earliest cycle of their
+window alone. Checks pause for 104 cycles after every register write except one to
 SLOT_PERIOD, which moves only later boundaries.
+
+Errors, resets and lane loss
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model follows retry episodes, resets and lane loss from the same ports. Every rule
+below makes a bound weaker or skips a frame, and none of them looks inside the codec.
+
+- Resent frames carry D numbers that the model has already seen, so they are not new data
+  frames. An abort (an ALIGN column with ``abort_frame`` set on the end's own wire, after a
+  NACK or a mask change) can drop frames whose END was loaded but never reached the lanes.
+  Those are sent again ahead of any new decision, with numbers the model has not seen, and
+  their ENDs fit in the transmit pipeline. New frames after an abort are therefore counted
+  but not checked until NL + 4 x DP + 2 of their words have passed. Such a frame is in the
+  MAC's bandwidth counters from its first END but in the model's only from its decode,
+  which the counter choices above cover, because it is decoded ahead of the next SDF.
+- A retry episode of the far stream, a receive reset or a lost lane needs no rule of its
+  own for credit, because the lower bound follows the end's own ACK and NACK numbers.
+- A core reset of the end restarts the model: words accepted, registers, bandwidth
+  counters, slot and sequence numbers.
+- A reset of the data link layer without a core reset of this end (a peer reset) is taken
+  at the first start word numbered 0 with polarity 0, or an idle frame naming 127 for both
+  spaces, after every lane of the end has stopped carrying link words, while the end's
+  wire monitor expects a restart. The TX VC buffers go back to their commit point and drop
+  the rest of a packet cut there (see :doc:`vcb`). Frames whose END was loaded but never
+  sent were committed, so the model knows the commit point only to within a range. The
+  range is NL + 4 x DP words of the output stage and gearbox queue, 3 x NL words of the
+  recalled column and the lane stages, and the payload words seen of a new data frame that
+  an abort, a lane error or the link going down cut on the line since the last new frame
+  closed. Such a frame may have had its END loaded, and so been committed, while its END
+  never reached the PHY. The two bounds on the data available follow both ends of the
+  range, and each waits for the packet end that it needs.
+- The far end's credit starts again at the far wire monitor's restart, and until that
+  restart the credit counts as unknown.
+- The bandwidth counters keep their value across a peer reset and include the frames that
+  were committed but never sent, which the model cannot see. After a peer reset the order
+  of VCs at one priority level is therefore not checked until the next core reset of the
+  end, and only priority levels decide.
+- Checks pause for 192 cycles after every reset.
+
+Failures traced in the large build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first version of these rules rejected a frame in eight tests of the large build. We
+traced the rejected frames of six of them with the MAC's own state (``txb_words_ready``,
+held words, credit, bandwidth counters, slot mask and grant) printed cycle by cycle beside
+the model's bounds, from a bind module that is not part of the testbench. Cycles count the
+edges of the end's core clock from time zero, as the model does. In every traced case the
+RTL followed the precedence rule of :doc:`mac` on its own state, and a bound of the model
+was wrong. The rules above are the fixed ones. ``reset_lanes`` and
+``retry_full_reconnect`` passed once the credit bound was fixed, before their rejected
+frames had been printed, so their cause is inferred and not shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test, seed, end
+     - Frame rejected
+     - State in the window
+     - Model fault and fix
+   * - ``rx_reset`` 14, B
+     - VC3 decoded in 9,372, then VC1, VC1 and VC2, state windows from 9,358
+     - VC0 (level 7) had about 190 words ready but a credit of 0 in the MAC from 9,212 to
+       9,468, while the model counted 96 to 144 words from FCTs decoded on the far wire.
+       Those FCTs were lost with lane 0 during its receive reset
+     - The lower bound on credit counted every FCT decoded on the far wire up to 40
+       cycles plus the cable delay before, and a NACK of the end lowered it only from the
+       NACK on. It now follows the end's own ACK and NACK numbers
+   * - ``interrupts`` 33, B
+     - VC1 decoded in 15,856 (taken in 15,849), then VC2 in 15,990
+     - VC0 (level 7) had 4 words of credit until it took them in 15,846 and none in
+       15,847, the state of the VC1 grant. The model counted up to 240 words from the far
+       wire, during the retry episodes of the test (nine NACKs sent by B)
+     - As for ``rx_reset``
+   * - ``reset_lanes`` 36, ``retry_full_reconnect`` 56
+     - not recorded
+     - receive resets and reconnects with NACKs from the end checked
+     - Both pass once the credit bound follows the end's own ACK and NACK numbers. The
+       rejected frames of the first runs were not traced in the RTL
+   * - ``traffic_mixed`` 30, A
+     - VC3 decoded in 20,030, state window 20,014 to 20,022
+     - The MAC granted VC3 in 20,019 from the state of 20,017, where VC3's counter was
+       -20,000 and VC1's -22,272. VC3's previous frame (``frame_done`` in 20,016, END
+       decoded in 20,022) brought VC3 to -32,768 from 20,018 on
+     - A frame whose END was decoded by s - 8 counted as in the counters for every cycle of
+       the window, which reached back to s - 16. The counters are now chosen per state
+       cycle
+   * - ``retry_control_words`` 44, B
+     - VC4 decoded in 11,424, state window 11,408 to 11,416
+     - The grant for VC4 came from the state of 11,412, where VC1's counter was 32,127 and
+       VC4's 32,767. A ``frame_done`` of VC0 in 11,411 (END decoded in 11,416) brought VC1
+       to 32,767 from 11,413 on
+     - As for ``traffic_mixed``
+   * - ``frame_counts`` 67, B
+     - VC2 decoded in 27,892 (taken in 27,882), state window 27,876 to 27,884
+     - VC1 and VC2 eligible in the MAC throughout, VC1's counter at 18,431 and VC2's at
+       32,767. A 64-word VC1 frame had its ``frame_done`` in 27,676, was dropped from the
+       pipeline by the abort of a lane cut in 27,684, and was sent again with its END
+       decoded in 27,892, in the cycle of the VC2 SDF. The model had VC1 at 32,767
+     - The model counts that frame at its decode, and the band of the first version
+       left out an END decoded after s - 2. With every END ahead of the SDF tried, the
+       counters with the frame are among the choices
+   * - ``reset_access`` 15, B
+     - 34 frames from 8,871 to 9,847, the first of VC2 with state window 8,857 to 8,863
+     - VC0 (level 7) had 10 words in ``txb_words_ready`` in 8,844, which the MAC took in
+       8,856, and none after. The model's lower bound was 33 words. The new VC0 frame whose
+       SDF was decoded in 4,341 was cut by the link going down (abort in 4,375, end A in
+       reset), and the peer reset followed in 5,697 before any resend
+     - The range of the commit point after a peer reset covered only the output stage and
+       gearbox queue, not the words of a frame whose END was loaded but never sent. It now
+       does
+
+In none of the traced frames did the RTL break the precedence rule, so no test of them
+is in a known-failure list.
+
+Late arbiter
+~~~~~~~~~~~~
+
+The window is meant to fail an arbiter that decides late. Rows m35 and m36 of the mutant
+table are deliberate test bugs of this kind, applied by a patch beside the table to a copy
+of ``rtl/`` and never a switch in the product. Stage A of ``sdl_mac`` registers
+``eligible_next`` ANDed with its own value of N cycles before, and ``key_next`` of N
+cycles before. A VC that becomes eligible, and every change of priority level or bandwidth
+counter, reaches the grant N cycles late, so the grant follows the state of t - 2 - N in
+place of t - 2. A VC that stops being eligible still drops out at once, so no grant exceeds
+credit or words and only the arbiter check can see the fault. The fault needs new
+registers, so the runner applies the patch in place of a line
+(``make mutants-ci MUTANT_CI_UNITS="m35 m36"``).
+
+The results below come from builds of the patched copies made by hand with the
+testbench's flags at ``-O0`` without coverage, each run on its test once. The rows have
+not yet been run through the runner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Build, N
+     - Test
+     - Result
+   * - m35 (``late_arbiter.patch``)
+     - large, 3 cycles
+     - ``qos_priority`` 41
+     - killed: end A's model rejected 37 of 10,501 frames checked, and no other check
+       failed
+   * - m36 (``late_arbiter_small.patch``)
+     - small, 8 cycles
+     - ``qos_priority`` 41
+     - killed: end A's model rejected 2 of 1,276 frames checked, both of which the former
+       fixed window would have accepted, and no other check failed
+   * - not a row
+     - small, 3 cycles
+     - ``qos_priority`` 41 and ``qos_priority_tick`` 47
+     - survived both (1,380 and 1,107 frames checked, mean window 11 cycles)
+
+In the small build a word takes two cycles, the window is 11 cycles wide on average, and
+with two VCs the state that decides a frame seldom changes within three cycles of the
+decision. An arbiter three cycles late therefore passed the two QoS tests tried in the
+small build, and the row of that build uses eight cycles.
 
 Tests
 ~~~~~
 
-All of them run in the large build (``make test-large``) with the arbiter check of both
-ends on. The credit check on the wire, the scoreboard and the monitors stay on as in every
-other test.
+All of them run in the large build (``make test-large``). The credit check on the wire,
+the scoreboard and the monitors stay on as in every other test.
+
+The arbiter check of both ends is on in every top-level test of both builds, with traffic,
+retry episodes, resets and lane loss. ``credit_violation`` alone stops the check of end A
+when it arms the forged FCT and keeps it off to the end of the test. The forged FCT gives
+end A credit on VC1 and takes it from VC0, and the far wire monitor decodes the FCT as
+sent, so from then on end A's credit differs from anything the model can see. End B's
+check stays on. Each test prints the frames checked and skipped by each end's model.
+
+With the rules above, the eight large-build tests of `Failures traced in the large
+build`_ and the large build's QoS tests (``qos_priority``, ``qos_priority_tick``,
+``qos_slot_tick``, ``qos_slot_timer``, ``qos_flags``) passed. So did the eleven of them that
+``dv/tests/cases/small.list`` holds (all but ``frame_counts`` and ``qos_priority_tick``),
+and ``credit_violation``, with the check of end A on up to the forged FCT. Those runs used
+testbenches built without coverage at ``-O0``, one test at a time. RUN_REST
 
 .. list-table::
    :header-rows: 1
@@ -1283,9 +1469,19 @@ Results
 Limits of the check
 ~~~~~~~~~~~~~~~~~~~
 
-- A frame may come from the state of any cycle of its window, so an arbiter that decides
-  up to about ten cycles late still passes the per-frame check. Lateness at a slot
-  boundary is caught by the slot start limit only.
+- A frame may come from the state of any cycle of its window. In the large build with four
+  lanes it leaves about five cycles of slack, yet an arbiter three cycles late was caught
+  there. In the small build the window is 11 cycles wide on average, and an arbiter three
+  cycles late passed its QoS tests while one eight cycles late was caught (see `Late
+  arbiter`_).
+- The lower bound on credit follows the end's own ACKs, which are at least 16 words apart
+  and come after the cable delay and the receive pipeline. A VC that lives on freshly
+  returned credit therefore counts as possibly eligible only for that long, which weakens
+  the check in credit-bound tests.
+- A frame whose ``frame_done`` came before an abort and which is sent again afterwards is
+  in the MAC's counters from its first END, and in the model's only from its decode, as in
+  ``frame_counts`` 67 above. Up to that decode the model's sure counters lag the MAC's, and
+  only the choice with every frame ahead of the SDF covers the difference.
 - Near a slot boundary the mask counts as uncertain for one cycle each side (three with
   the internal timer), and a VC whose frame may have been cut counts as possibly eligible
   only, because its refund timing is not visible outside.
@@ -1295,8 +1491,8 @@ Limits of the check
   a time, so a larger pile-up cannot be forced from the ports.
 - The share is judged in payload words. With saturated VCs every frame carries 64 words,
   so the frame counts give the same shares.
-- The model knows nothing of resets, retries or lane loss. It is switched on only in the
-  tests of this section, which have none.
+- Around retry episodes, resets and lane loss the check is weaker or skips frames, by the
+  rules above. After a peer reset only priority levels are checked.
 
 Formal proofs
 -------------
@@ -2012,7 +2208,10 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults. These are deliberate test bugs, drawn
 once by ``dv/mutants/draw.sh`` with ``shuf`` across the seven units, half of them in
-control logic, each with its fault taken from a fixed list of operators. ``make mutants``
+control logic, each with its fault taken from a fixed list of operators. Rows m35 and m36
+are not drawn: they are the late arbiter of `Late arbiter`_, one fault run on each build.
+It needs new registers, so its row names ``dv/mutants/late_arbiter.patch`` in the file
+column, and the runner applies that patch to the copy in place of a line. ``make mutants``
 applies each to a copy of ``rtl/`` and runs the test named in its row. A test failure,
 including the cycle watchdog, is a kill. A build error, a moved line that cannot be found
 or the wall-clock limit is not. A survivor listed in ``dv/mutants/equivalent.tsv`` is
