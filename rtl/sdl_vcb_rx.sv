@@ -28,7 +28,7 @@ module sdl_vcb_rx
   localparam int unsigned DEPTH_WORDS = CFG.rx_vc_words;
   localparam int unsigned BEAT_BYTES = 4 * DP;
   localparam int unsigned STAGE_WORDS = 4 * DP;
-  localparam int unsigned PREFETCH_WORDS = 5 * DP;
+  localparam int unsigned PREFETCH_WORDS = 4 * DP;
   localparam int unsigned STAGE_CNT_W = $clog2(STAGE_WORDS + 1);
   localparam int unsigned PREFETCH_CNT_W = $clog2(PREFETCH_WORDS + 1);
   localparam int unsigned APPEND_W = $clog2(DP + 2);

@@ -1,11 +1,12 @@
-// Word store of one VC buffer: staging ring, single-port RAM and prefetch ring.
+// Word store of one VC buffer: staging ring, RAM and prefetch ring.
 module sdl_vcb_store
   import sdl_pkg::*;
 #(
     parameter sdl_cfg_t CFG = SDL_CFG_LARGE,
     parameter int unsigned DEPTH_WORDS = 256,
+    parameter bit TWO_PORT = 1'b0,
     parameter int unsigned STAGE_WORDS = 4 * CFG.dp_words,
-    parameter int unsigned PREFETCH_WORDS = 5 * CFG.dp_words,
+    parameter int unsigned PREFETCH_WORDS = 4 * CFG.dp_words,
     localparam int unsigned DP = CFG.dp_words,
     localparam int unsigned PTR_W = $clog2(DEPTH_WORDS) + 1,
     localparam int unsigned STAGE_CNT_W = $clog2(STAGE_WORDS + 1),
@@ -33,7 +34,7 @@ module sdl_vcb_store
     input  logic      [         POP_W-1:0] pop
 );
 
-  localparam int unsigned ENTRY_WORDS = 2 * DP;
+  localparam int unsigned ENTRY_WORDS = TWO_PORT ? DP : 2 * DP;
   localparam int unsigned ENTRY_LG = $clog2(ENTRY_WORDS);
   localparam int unsigned ENTRIES = DEPTH_WORDS / ENTRY_WORDS;
   localparam int unsigned ENTRY_ADDR_W = PTR_W - 1 - ENTRY_LG;
@@ -47,29 +48,27 @@ module sdl_vcb_store
     $error("sdl_vcb_store: DEPTH_WORDS must be a power of two of at least two entries");
   end
 
-  // The staging ring is indexed by the low bits of the word pointers.
+  // Both rings are indexed by the low bits of the word pointers, and a word keeps its slot
+  // number from the staging ring to the prefetch ring.
   if (STAGE_WORDS != 2 ** STAGE_LG || STAGE_ENTRIES < 2 || STAGE_WORDS > DEPTH_WORDS)
   begin : g_stage_check
     $error("sdl_vcb_store: STAGE_WORDS must be a power of two of at least two entries");
   end
 
-  if (PREFETCH_WORDS < ENTRY_WORDS + DP) begin : g_prefetch_check
-    $error("sdl_vcb_store: PREFETCH_WORDS must hold an entry and a pop");
+  if (PREFETCH_WORDS != 2 ** RING_W || PREFETCH_WORDS < STAGE_WORDS) begin : g_prefetch_check
+    $error("sdl_vcb_store: PREFETCH_WORDS must be a power of two of at least STAGE_WORDS");
   end
 
   // STATE
   sdl_word_t [STAGE_WORDS-1:0] stage_q;
   sdl_word_t [PREFETCH_WORDS-1:0] prefetch_q;
-  sdl_word_t [ENTRY_WORDS-1:0] bypass_q;
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] ram_ptr_q;  // words written to the RAM, entry aligned
   logic [PTR_W-1:0] fetch_ptr_q;
   logic [PREFETCH_CNT_W-1:0] prefetch_count_q;
-  logic [RING_W-1:0] prefetch_head_q;
-  logic [RING_W-1:0] prefetch_tail_q;
-  logic flight_valid_q;
-  logic flight_ram_q;
-  logic [ENTRY_LG-1:0] flight_offset_q;
+  logic [RING_W-1:0] prefetch_head_q;  // slot of the head word
+  logic flight_valid_q;  // RAM read of the previous cycle
+  logic [RING_W-1:0] flight_slot_q;
   logic [FETCH_W-1:0] flight_count_q;
 
   // FETCH DECISION
@@ -87,6 +86,7 @@ module sdl_vcb_store
   logic grant_write;
   logic grant_read;
   logic fetch_go;
+  logic stage_go;
 
   assign stage_fill = write_ptr_q - ram_ptr_q;
   assign unread = write_ptr_q - fetch_ptr_q;
@@ -100,22 +100,25 @@ module sdl_vcb_store
   assign read_req = fetch_want && !from_stage;
   assign write_req = stage_fill >= PTR_W'(ENTRY_WORDS);
 
-  // Single port: the prefetch reads first, because it asks only when it has room for a whole
-  // entry. A write goes first once the staging could not take another cycle of input.
+  // On a single port the prefetch reads first, because it asks only when it has room for a
+  // whole entry. A write goes first once the staging could not take another cycle of input.
   assign write_urgent = stage_fill > PTR_W'(STAGE_WORDS - DP - 1);
-  assign grant_write = write_req && (write_urgent || !read_req);
-  assign grant_read = read_req && !grant_write;
+  assign grant_write = write_req && (TWO_PORT || write_urgent || !read_req);
+  assign grant_read = read_req && (TWO_PORT || !grant_write);
   assign fetch_go = fetch_want && (from_stage || grant_read);
+  assign stage_go = fetch_want && from_stage;
 
   // RAM
   sdl_word_t [STAGE_ENTRIES-1:0][ENTRY_WORDS-1:0] stage_entries;
-  logic [ENTRY_ADDR_W-1:0] ram_addr;
+  logic [ENTRY_ADDR_W-1:0] write_addr;
+  logic [ENTRY_ADDR_W-1:0] read_addr;
   logic [ENTRY_WORDS*WORD_W-1:0] ram_wdata;
   logic [ENTRY_WORDS*WORD_W-1:0] ram_rdata;
   sdl_word_t [ENTRY_WORDS-1:0] ram_words;
 
   assign stage_entries = stage_q;
-  assign ram_addr = grant_write ? ram_ptr_q[PTR_W-2:ENTRY_LG] : fetch_ptr_q[PTR_W-2:ENTRY_LG];
+  assign write_addr = ram_ptr_q[PTR_W-2:ENTRY_LG];
+  assign read_addr = fetch_ptr_q[PTR_W-2:ENTRY_LG];
   always_comb begin
     ram_wdata = '0;
     for (int e = 0; e < STAGE_ENTRIES; e++) begin
@@ -127,80 +130,66 @@ module sdl_vcb_store
 
   assign ram_words = ram_rdata;
 
-  sdl_ram_1rw #(
-      .DEPTH(ENTRIES),
-      .WIDTH(ENTRY_WORDS * WORD_W)
-  ) u_ram (
-      .clk  (clk),
-      .en   (grant_write || grant_read),
-      .we   (grant_write),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
-  );
-
-  // BYPASS FROM STAGING
-  // Keep a copy of the entry fetched from staging, because an append in the same cycle can
-  // reuse its slots when the entry goes to the RAM. The copy is entry aligned like a RAM
-  // read, so both share the offset select into the prefetch.
-  sdl_word_t [ENTRY_WORDS-1:0] bypass_d;
-
-  always_comb begin
-    bypass_d = '0;
-    for (int e = 0; e < STAGE_ENTRIES; e++) begin
-      if (fetch_ptr_q[STAGE_LG-1:ENTRY_LG] == (STAGE_LG - ENTRY_LG)'(e)) begin
-        bypass_d = stage_entries[e];
-      end
-    end
+  if (TWO_PORT) begin : g_two_port
+    sdl_ram_1r1w #(
+        .DEPTH(ENTRIES),
+        .WIDTH(ENTRY_WORDS * WORD_W)
+    ) u_ram (
+        .clk  (clk),
+        .we   (grant_write),
+        .waddr(write_addr),
+        .wdata(ram_wdata),
+        .re   (grant_read),
+        .raddr(read_addr),
+        .rdata(ram_rdata)
+    );
+  end else begin : g_one_port
+    sdl_ram_1rw #(
+        .DEPTH(ENTRIES),
+        .WIDTH(ENTRY_WORDS * WORD_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (grant_write || grant_read),
+        .we   (grant_write),
+        .addr (grant_write ? write_addr : read_addr),
+        .wdata(ram_wdata),
+        .rdata(ram_rdata)
+    );
   end
 
-  // FETCHED ENTRY
-  sdl_word_t [ENTRY_WORDS-1:0] fetched;
-
-  assign fetched = flight_ram_q ? ram_words : bypass_q;
-
   // PREFETCH RING
+  // A word fetched from the staging ring is copied slot for slot at the end of the cycle of
+  // the fetch. A RAM read lands one cycle later, and the pending count keeps the two apart.
   logic [PREFETCH_CNT_W-1:0] keep_count;
   logic [PREFETCH_CNT_W-1:0] arrive_count;
-  logic [RING_W-1:0] head_next;
-  logic [RING_W-1:0] tail_next;
-  logic [ENTRY_WORDS-1:0][RING_W-1:0] arrive_slot;
-  logic [ENTRY_WORDS-1:0] arrive_word;
+  logic [RING_W-1:0] fetch_slot;
+  logic [PREFETCH_WORDS-1:0] from_ram;
+  logic [PREFETCH_WORDS-1:0] from_staging;
   sdl_word_t [PREFETCH_WORDS-1:0] prefetch_d;
 
-  function automatic logic [RING_W-1:0] slot_add(input logic [RING_W-1:0] slot,
-                                                 input int unsigned step);
-    int unsigned sum;
-    sum = int'(slot) + step;
-    if (sum >= PREFETCH_WORDS) begin
-      sum = sum - PREFETCH_WORDS;
-    end
-    return RING_W'(sum);
-  endfunction
+  assign keep_count = prefetch_count_q - PREFETCH_CNT_W'(pop);
+  assign fetch_slot = fetch_ptr_q[RING_W-1:0];
+  assign arrive_count = (flight_valid_q ? PREFETCH_CNT_W'(flight_count_q) : '0)
+                      + (stage_go ? PREFETCH_CNT_W'(fetch_count) : '0);
 
-  assign keep_count   = prefetch_count_q - PREFETCH_CNT_W'(pop);
-  assign arrive_count = flight_valid_q ? PREFETCH_CNT_W'(flight_count_q) : '0;
-  assign head_next    = slot_add(prefetch_head_q, int'(pop));
-  assign tail_next    = slot_add(prefetch_tail_q, int'(arrive_count));
-
-  // Word s of the fetched entry goes to the slot s - offset places after the tail.
   always_comb begin
-    logic [RING_W-1:0] entry_base;
-    entry_base = slot_add(prefetch_tail_q, PREFETCH_WORDS - int'(flight_offset_q));
-    for (int s = 0; s < ENTRY_WORDS; s++) begin
-      arrive_slot[s] = slot_add(entry_base, s);
-      arrive_word[s] = ENTRY_LG'(s) >= flight_offset_q
-          && PREFETCH_CNT_W'(s) < PREFETCH_CNT_W'(flight_offset_q) + arrive_count;
+    for (int i = 0; i < PREFETCH_WORDS; i++) begin
+      logic [RING_W-1:0] flight_distance;
+      logic [RING_W-1:0] fetch_distance;
+      flight_distance = RING_W'(i) - flight_slot_q;
+      fetch_distance = RING_W'(i) - fetch_slot;
+      from_ram[i] = flight_valid_q && 32'(flight_distance) < 32'(flight_count_q);
+      from_staging[i] = stage_go && 32'(fetch_distance) < 32'(fetch_count);
     end
   end
 
   always_comb begin
     for (int i = 0; i < PREFETCH_WORDS; i++) begin
       prefetch_d[i] = prefetch_q[i];
-      for (int s = 0; s < ENTRY_WORDS; s++) begin
-        if (arrive_word[s] && arrive_slot[s] == RING_W'(i)) begin
-          prefetch_d[i] = fetched[s];
-        end
+      if (from_ram[i]) begin
+        prefetch_d[i] = ram_words[i%ENTRY_WORDS];
+      end else if (from_staging[i]) begin
+        prefetch_d[i] = stage_q[i%STAGE_WORDS];
       end
     end
   end
@@ -235,10 +224,8 @@ module sdl_vcb_store
       fetch_ptr_q <= '0;
       prefetch_count_q <= '0;
       prefetch_head_q <= '0;
-      prefetch_tail_q <= '0;
       flight_valid_q <= 1'b0;
-      flight_ram_q <= 1'b0;
-      flight_offset_q <= '0;
+      flight_slot_q <= '0;
       flight_count_q <= '0;
     end else begin
       write_ptr_q <= write_ptr_q + PTR_W'(append_count);
@@ -248,19 +235,16 @@ module sdl_vcb_store
       if (restart) begin
         fetch_ptr_q <= restart_ptr;
         prefetch_count_q <= '0;
-        prefetch_head_q <= '0;
-        prefetch_tail_q <= '0;
+        prefetch_head_q <= restart_ptr[RING_W-1:0];
       end else begin
         if (fetch_go) begin
           fetch_ptr_q <= fetch_ptr_q + PTR_W'(fetch_count);
         end
         prefetch_count_q <= keep_count + arrive_count;
-        prefetch_head_q  <= head_next;
-        prefetch_tail_q  <= tail_next;
+        prefetch_head_q  <= prefetch_head_q + RING_W'(pop);
       end
-      flight_valid_q <= fetch_go;
-      flight_ram_q <= !from_stage;
-      flight_offset_q <= offset;
+      flight_valid_q <= grant_read;
+      flight_slot_q  <= fetch_slot;
       flight_count_q <= fetch_count;
     end
   end
@@ -269,20 +253,12 @@ module sdl_vcb_store
   always_ff @(posedge clk) begin
     stage_q <= stage_d;
     prefetch_q <= prefetch_d;
-    if (fetch_go && from_stage) begin
-      bypass_q <= bypass_d;
-    end
   end
 
   // OUTPUTS
   always_comb begin
     for (int j = 0; j < DP; j++) begin
-      head_words[j] = '0;
-      for (int i = 0; i < PREFETCH_WORDS; i++) begin
-        if (slot_add(prefetch_head_q, j) == RING_W'(i)) begin
-          head_words[j] = prefetch_q[i];
-        end
-      end
+      head_words[j] = prefetch_q[prefetch_head_q+RING_W'(j)];
     end
   end
 
@@ -293,9 +269,9 @@ module sdl_vcb_store
   // ASSERTIONS
 `ifndef SYNTHESIS
 `ifndef SDL_FORMAL
-  logic [RING_W-1:0] tail_expected;
+  logic [RING_W-1:0] head_expected;
 
-  assign tail_expected = slot_add(prefetch_head_q, int'(prefetch_count_q));
+  assign head_expected = RING_W'(fetch_ptr_q) - RING_W'(pending);
 
   a_stage_bound :
   assert property (@(posedge clk) disable iff (!rst_n) stage_fill <= PTR_W'(STAGE_WORDS))
@@ -316,9 +292,8 @@ module sdl_vcb_store
   else $error("sdl_vcb_store: pop beyond prefetch");
 
   a_prefetch_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prefetch_head_q < RING_W'(PREFETCH_WORDS) && prefetch_tail_q == tail_expected)
-  else $error("sdl_vcb_store: prefetch ring pointers disagree with the count");
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_head_q == head_expected)
+  else $error("sdl_vcb_store: prefetch head slot disagrees with the fetch pointer");
 
   a_fetch_behind_write :
   assert property (@(posedge clk) disable iff (!rst_n) unread <= PTR_W'(DEPTH_WORDS))

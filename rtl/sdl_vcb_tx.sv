@@ -31,8 +31,9 @@ module sdl_vcb_tx
   localparam int unsigned BEAT_BYTES = 4 * DP;
   localparam int unsigned EXT_BYTES = 4 * (DP + 1);
   localparam int unsigned MAX_APPEND = DP + 1;
-  localparam int unsigned STAGE_WORDS = 4 * DP;
-  localparam int unsigned PREFETCH_WORDS = 5 * DP;
+  localparam bit TWO_PORT = DP > 1;  // one-word entries do not fit the store
+  localparam int unsigned STAGE_WORDS = TWO_PORT ? 2 * DP : 4 * DP;
+  localparam int unsigned PREFETCH_WORDS = 4 * DP;
   localparam int unsigned STAGE_CNT_W = $clog2(STAGE_WORDS + 1);
   localparam int unsigned PREFETCH_CNT_W = $clog2(PREFETCH_WORDS + 1);
   localparam int unsigned APPEND_W = $clog2(DP + 2);
@@ -113,6 +114,7 @@ module sdl_vcb_tx
   sdl_vcb_store #(
       .CFG(CFG),
       .DEPTH_WORDS(DEPTH_WORDS),
+      .TWO_PORT(TWO_PORT),
       .STAGE_WORDS(STAGE_WORDS),
       .PREFETCH_WORDS(PREFETCH_WORDS)
   ) u_store (
@@ -146,6 +148,7 @@ module sdl_vcb_tx
   logic discard_done;
   logic [CREDIT_W-1:0] words_ready_q;
   logic tready_d;
+  int unsigned stage_after_write;
 
   always_comb begin
     pop = '0;
@@ -202,7 +205,12 @@ module sdl_vcb_tx
 
     write_d = write_ptr + PTR_W'(append_count);
     unsent_d = write_d - taken_d;
-    tready_d = 32'(stage_count_next) <= STAGE_WORDS - MAX_APPEND
+    // A write port of its own takes an entry in every cycle in which staging holds one.
+    stage_after_write = 32'(stage_count_next);
+    if (TWO_PORT && stage_after_write >= DP) begin
+      stage_after_write = stage_after_write - DP;
+    end
+    tready_d = stage_after_write <= STAGE_WORDS - MAX_APPEND
             && write_d - commit_d <= PTR_W'(FILL_LIMIT);
   end
 
