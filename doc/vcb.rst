@@ -13,8 +13,9 @@ The unit is built from these modules:
 - ``sdl_vcb_tx`` is one TX buffer: the beat-to-word encoder, the take, commit and rollback
   pointers, and the peer reset discard.
 - ``sdl_vcb_rx`` is one RX buffer: the overflow check and the word-to-beat decoder.
-- ``sdl_vcb_store`` is the word store inside both: a staging ring, a single-port RAM
-  (``sdl_ram_1rw``) and a prefetch ring.
+- ``sdl_vcb_store`` is the word store inside both: a staging ring, a RAM and a prefetch
+  ring. The RAM is ``sdl_ram_1r1w`` in the TX buffers of the large build and
+  ``sdl_ram_1rw`` everywhere else.
 - ``sdl_vcb_fct`` is the FCT generator.
 - ``sdl_vcb_bc`` holds the transmit broadcast register and the receive broadcast FIFO.
 
@@ -89,15 +90,25 @@ zero. ``tkeep`` of other beats is not used. ``tuser`` counts only on the ``tlast
 beat becomes DP words, or, for a ``tlast`` beat with n bytes, floor(n/4) + 1 words, so a
 full ``tlast`` beat adds DP + 1 words.
 
-Words go into staging registers of 4·DP words and from there, in entries of 2·DP words,
-into the VC's RAM. Only full entries are written, so the RAM needs no write mask. A
-partial entry stays in the staging registers until it fills and can be read from there.
-The RAM port serves one write or one read per cycle. A read goes first unless the staging
-registers could not take another beat, so both sides keep up with DP words per cycle.
+Words go into staging registers and from there, in whole entries, into the VC's RAM.
+Only full entries are written, so the RAM needs no write mask. A partial entry stays in
+the staging registers until it fills and can be read from there. The RAM takes one of two
+forms.
 
-The staging registers and the prefetch are circular buffers with their own pointers. A
-word stays in the register it was written to until it leaves, and only the DP head words
-of the prefetch are read through a multiplexer.
+- Two ports (TX buffers with DP = 2). An entry is DP words and the staging registers hold
+  2·DP words. The write port takes an entry in every cycle in which staging holds one, and
+  the prefetch reads on the other port.
+- One port (every RX buffer, and the TX buffers with DP = 1, where an entry of one word
+  would not fill the store's rings). An entry is 2·DP words and the staging registers
+  hold 4·DP words. The port serves one write or one read per cycle. A read goes first
+  unless the staging registers could not take another beat, so both sides keep up with DP
+  words per cycle.
+
+The staging registers and the prefetch are rings indexed by the low bits of the word
+address, so a word has the same slot number in both and each prefetch slot is loaded
+from one RAM word or one staging word. Words that are still in staging when they are
+fetched are copied into the prefetch in the cycle of the fetch. A RAM read lands in the
+next cycle. Only the DP head words of the prefetch are read through a multiplexer.
 
 The buffer keeps at most ``tx_vc_words`` words accepted and not committed. ``tready`` is
 a register. It is high in a cycle when, after the previous cycle, there is room for one
@@ -108,14 +119,14 @@ low and high from the first cycle after the release (see `Reset`_).
 Words to the frame builder
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each VC fetches its next words into its own prefetch of 5·DP words, so the VC selected by
+Each VC fetches its next words into its own prefetch of 4·DP words, so the VC selected by
 ``txb_vc`` shows up to DP head words at once, also right after ``txb_vc`` changes.
 
 - ``txb_avail`` is contiguous from word 0 and ``txb_words[j]`` is valid where
   ``txb_avail[j]`` is set. A VC that is not built shows no words.
 - ``txb_take`` in cycle t removes that many head words, and the next head words are shown
   in cycle t + 1. ``txb_take`` must not exceed the words shown.
-- A word accepted on the AXI4-Stream port in cycle t is shown in cycle t + 3 at the
+- A word accepted on the AXI4-Stream port in cycle t is shown in cycle t + 2 at the
   earliest, once the words before it have been taken.
 - At full rate a VC takes DP words per cycle from the port and gives DP words per cycle
   to the frame builder.
@@ -128,8 +139,9 @@ Taken words stay in the buffer until they are committed. ``txb_commit`` frees th
 commit and not yet committed. A take in the cycle of the commit belongs to the next
 commit. A rollback moves the take point of its VC back to the commit point, so every taken
 word that is not committed is shown again from the head. A take from the VC being rolled
-back in the same cycle is not allowed. After a rollback the
-VC shows no words for at least two cycles while its prefetch refills.
+back in the same cycle is not allowed. A rollback in cycle t empties the prefetch of its
+VC, which shows no words in cycle t + 1. The words come back in cycle t + 2 when the
+commit point is still in staging and in cycle t + 3 when it is in the RAM.
 
 Receive buffer
 --------------
@@ -156,7 +168,7 @@ word is sent only when it is full.
 - An end word with no data bytes gives a beat of its own when it is the first word of a
   beat, with ``tkeep`` zero, ``tlast`` set and ``tuser`` as above.
 - ``m_axis_req`` is a register and holds a beat unchanged until it is taken.
-- A word that arrives on ``rxd`` in cycle t is in a beat with ``tvalid`` in cycle t + 4 at
+- A word that arrives on ``rxd`` in cycle t is in a beat with ``tvalid`` in cycle t + 3 at
   the earliest, once its beat is complete and the beats before it have been taken.
 
 Credit violation
@@ -279,10 +291,12 @@ Sizes
 =================================  ===================  ===================
 Item                               large build          small build
 =================================  ===================  ===================
-TX buffer RAM per VC               64 x 144 bits        64 x 72 bits
+TX buffer RAM per VC               128 x 72 bits,       64 x 72 bits
+                                   two ports
 RX buffer RAM per VC               128 x 144 bits       128 x 72 bits
-staging registers per buffer       8 words              4 words
-prefetch per buffer                10 words             5 words
+staging registers, TX buffer       4 words              4 words
+staging registers, RX buffer       8 words              4 words
+prefetch per buffer                8 words              4 words
 TX words held, accepted and not    256                  128
 committed, at most
 RX credit announced, at most       512                  256
