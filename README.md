@@ -63,16 +63,16 @@ OpenROAD flow scripts for `make synth`, and rumur for `make model`.
 
 ## Measured results
 
-The targets are the requirements' figures, measured in the large build by `make test-large` (run inside `make coverage` in CI, on the present RTL).
+The targets are the requirements' figures, measured in the large build by `make test-large` on commit 725e290 (the smaller VC buffer store), with the testbench built without coverage.
 
 | Figure | Measured | Target | Test |
 |---|---|---|---|
-| Latency, last byte accepted to first byte out, idle link, zero-length cable | 32.3 cycles | at most 48 | `latency` |
-| Retry, corrupted frame fully delivered after its END at the far `sdl_rrx`, 100 m cable | 439 cycles worst | 454 (round trip 357 + 33 + 64) | `retry_target` |
-| Broadcast, port acceptance to SBF at the PHY, normal traffic and during a retry | 13 and 20 cycles | 49 | `bc_latency` |
+| Latency, last byte accepted to first byte out, idle link, zero-length cable | 30.3 cycles | at most 48 | `latency` |
+| Retry, corrupted frame fully delivered after its END at the far `sdl_rrx`, 100 m cable | 438 cycles worst at 81 of 82 positions, the other not measured (see `doc/known_issues.rst`) | 456 (round trip 359 + 33 + 64) | `retry_target` |
+| Broadcast, port acceptance to SBF at the PHY, normal traffic and during a retry | 12 and 20 cycles | 49 | `bc_latency` |
 | Broadcast, port offered every cycle so the B window fills | 14 cycles | 49 | `bc_latency_window` |
 | Share of each VC against its reservation, 10,000 frames, one priority | 0.16 % worst | 2 % | `qos_share`, `qos_share_100m` |
-| Slot start, slot boundary to SDF at the PHY, boundary inside a maximum frame | 14 cycles (`slot_tick`), 17 (timer) | 49 | `qos_slot_tick`, `qos_slot_timer` |
+| Slot start, slot boundary to SDF at the PHY, boundary inside a maximum frame | 12 cycles (`slot_tick`), 17 (timer) | 49 | `qos_slot_tick`, `qos_slot_timer` |
 | Payload throughput, four lanes, all VCs saturated, each direction | 18.1 Gb/s | | `throughput` |
 | One VC alone over the 100 m cable (credit-bound) | 13.2 Gb/s | | `throughput_100m` |
 
@@ -87,9 +87,9 @@ The targets are the requirements' figures, measured in the large build by `make 
 | Layout of `sdl_mlane`, `sdl_mac`, `sdl_mgmt` (whole) and `sdl_vcb` (one VC, full-size buffers) | not run | | `make pnr` |
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
-`sdl_rrx` input, measured in the same run. The synthesis figures were taken from commit 4d92eb9 and the `sdl_lane` layout from
+`sdl_rrx` input, measured in the same run. The synthesis figures were taken from commit 4d92eb9, before the smaller VC buffer store (`make synth-units` on 725e290 gives 176,953 cells and 57 macros for the large build, see `doc/implementation.rst`), and the `sdl_lane` layout from
 801aedb, whose `sdl_lane` files are unchanged since. Each block is laid out alone, whole,
-because each is under 40,000 cells. The exception is `sdl_vcb`, which has about 128,000
+because each is under 40,000 cells. The exception is `sdl_vcb`, which has about 85,000
 cells with eight VCs and is laid out with one VC and the large build's buffer sizes, set by
 `syn/config.mk` (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
 failing tests and what is not yet built or tested.
