@@ -10,6 +10,22 @@ Failing tests
 A failing test stays in the suite and is listed in the known-failure file beside its test
 list, so it is reported but does not fail ``make test``. No test is listed at present.
 
+- ``retry_target`` seed 48 (``make test-large``) fails on ``725e290``, the first commit
+  with the smaller VC buffer store, and is not yet in ``known_fail_large.list``. At
+  payload word 46 it reports a delivery time of about 2^64 ps, so the END that the test
+  takes as the start of the measurement was sent after the delivery. The test finds the
+  END of the corrupted frame at the ``sdl_rtx`` output as the last END with the same CRC
+  field. A run with ``+WIRE_TRACE`` shows that the first transmission of that frame (D
+  number 83) carried the same CRC field as an FCT frame that recurs throughout the run
+  (``f800`` as read from the wire), and that this FCT frame was resent in the same retry
+  episode and reached the wire 57 ns before the delivery, so the test measured from its
+  END. With ``+RETRY_TRACE`` the corrupted frame was sent once, NACKed and resent once,
+  and it was delivered exactly once and in order. The other 81 positions of the run
+  measured at most 438 cycles against the limit of 456. The same seed passed in the last
+  run of the list on the earlier store, whose timing gives different frames. The lookup
+  should take only data frame ENDs, or the last END at or before the first transmission,
+  which is a change to the testbench.
+
 Targets
 -------
 
@@ -59,10 +75,6 @@ are in the README and in :doc:`verification`.
   of CPU to verilate against 70 s for the large build, for a reason not yet found.
 - ``lane_ppm`` in the large build takes about 83 s, over the 60 s aim for one test,
   because two CC words per cable at 80 ppm need 87,500 cycles of traffic.
-- The VC buffers are 55% of the standard cells of the large build. A smaller store (commit
-  ``81bfa0a``, 24% less placed area per TX buffer and 11% per RX buffer) was measured but
-  is not in the RTL, because the top-level lists have not been run on it. The figures are
-  in :doc:`implementation`, section VC buffer store.
 
 Not yet tested
 --------------
@@ -167,9 +179,11 @@ Weaknesses found by reasoning or by unit harnesses
 - Up to 16 FCT frames (two per VC) can stand in front of a slot start, against 8 in the
   plan's budget, because a VC with more than 496 words of room announces twice. The slot
   start figure is still within its target.
-- The VC buffers take 55 % of the large build's standard cells (122,318, ``make
-  synth-units``). The rings cut a TX buffer by 14 to 20 % and an RX buffer by 3 to 9 %
-  against the shifting version, and a buffer is still about 7,500 cells.
+- The VC buffers take 45 % of the large build's standard cells (79,570 of 176,953, ``make
+  synth-units`` on ``725e290``), against 55 % with the earlier store. A buffer is still
+  4,400 to 5,800 cells beside its RAM. ``make synth-units-small`` and ``make synth`` have not been run on the
+  smaller store, so the small build's unit figures and the flat-netlist figures of both
+  builds in the README are of the earlier store.
 - ``sdl_rtx``: a NACK input reaches ``txb_take`` in the same cycle, 1,616 ps inside the
   unit, which leaves +304 ps with 20 % port budgets before wires (``make
   synth-sdc-check``). After detailed placement in ``make pnr`` it is the unit's worst
