@@ -10,22 +10,6 @@ Failing tests
 A failing test stays in the suite and is listed in the known-failure file beside its test
 list, so it is reported but does not fail ``make test``. No test is listed at present.
 
-- ``retry_target`` seed 48 (``make test-large``) fails on ``725e290``, the first commit
-  with the smaller VC buffer store, and is not yet in ``known_fail_large.list``. At
-  payload word 46 it reports a delivery time of about 2^64 ps, so the END that the test
-  takes as the start of the measurement was sent after the delivery. The test finds the
-  END of the corrupted frame at the ``sdl_rtx`` output as the last END with the same CRC
-  field. A run with ``+WIRE_TRACE`` shows that the first transmission of that frame (D
-  number 83) carried the same CRC field as an FCT frame that recurs throughout the run
-  (``f800`` as read from the wire), and that this FCT frame was resent in the same retry
-  episode and reached the wire 57 ns before the delivery, so the test measured from its
-  END. With ``+RETRY_TRACE`` the corrupted frame was sent once, NACKed and resent once,
-  and it was delivered exactly once and in order. The other 81 positions of the run
-  measured at most 438 cycles against the limit of 456. The same seed passed in the last
-  run of the list on the earlier store, whose timing gives different frames. The lookup
-  should take only data frame ENDs, or the last END at or before the first transmission,
-  which is a change to the testbench.
-
 Targets
 -------
 

@@ -598,7 +598,9 @@ Both targets are measured on the wire and at the ports, in the large build.
   from an ``sdl_rtx`` output to the far ``sdl_rrx`` input. ``sdl_tb_link_probe`` measures
   them in the same run, while traffic flows, from data and FCT start words matched by
   their parameters, and the shortest time seen in each direction is used. The corrupted
-  frame's END is found at A's ``sdl_rtx`` output by its CRC field, and its arrival at B's
+  frame's END is found at A's ``sdl_rtx`` output as the last END with its CRC field sent
+  no later than the END's own edge at A's PHY, because a later frame (an FCT frame resent
+  in the same episode, for example) can carry the same field. Its arrival at B's
   ``sdl_rrx`` is taken as that time plus the one-way time. We time the beat at B's VC port
   that completes the resent copy against the round trip plus 33 plus 64 cycles.
   Packets of 1,023 bytes keep the maximum frames on beat boundaries, and only frames whose

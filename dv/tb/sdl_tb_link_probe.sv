@@ -33,9 +33,13 @@ module sdl_tb_link_probe #(
     return word.k[0] && word.data[7:0] == K28_7 && is_cw(word) && cw_of(word.data) == kind;
   endfunction
 
-  // Sent time of the last END with this CRC field, 0 if none.
-  function automatic time end_time(input logic [15:0] crc);
-    for (int i = ends_sent.size() - 1; i >= 0; i--) if (ends_sent[i].crc == crc) return ends_sent[i].at;
+  // Sent time of the last END with this CRC field at or before a time, 0 if none. The
+  // bound keeps out a later frame whose END happens to carry the same CRC field, such as
+  // an FCT frame resent in the same episode.
+  function automatic time end_time(input logic [15:0] crc, input time before);
+    for (int i = ends_sent.size() - 1; i >= 0; i--) begin
+      if (ends_sent[i].crc == crc && ends_sent[i].at <= before) return ends_sent[i].at;
+    end
     return 0;
   endfunction
 

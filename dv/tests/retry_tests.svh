@@ -599,7 +599,7 @@ task automatic test_retry_target();
         tb_error($sformatf("%s: resent frame not delivered", position_name(p)));
         u_score_ab.watch_armed = 0;
       end else begin
-        end_sent = u_link_probe_ab.end_time(u_link_a.aimed_end_param);
+        end_sent = u_link_probe_ab.end_time(u_link_a.aimed_end_param, u_link_a.aimed_end_time);
         if (end_sent == 0) tb_error($sformatf("%s: END not found at the sdl_rtx output", position_name(p)));
         latency = real'(u_score_ab.watch_time - end_sent - link_one_way[0]) / CLOCK_PERIOD_PS;
         tb_note($sformatf("%s: delivered %0.1f cycles after the END", position_name(p), latency));
