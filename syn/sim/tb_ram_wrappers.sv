@@ -20,7 +20,7 @@ module tb_ram_wrappers;
   ram_check_1r1w #(64, 10, 5) u_base (.*);
   ram_check_1r1w #(64, 7, 6) u_len (.*);
   ram_check_1r1w #(300, 100, 7) u_tiled_1r1w (.*);
-  ram_check_1rw #(64, 144, 8) u_tx_large (.*);
+  ram_check_1r1w #(128, 72, 8) u_tx_large (.*);
   ram_check_1rw #(128, 144, 9) u_rx_large (.*);
   ram_check_1rw #(512, 72, 10) u_retry_large (.*);
   ram_check_1rw #(64, 72, 11) u_tx_small (.*);
@@ -44,7 +44,8 @@ module tb_ram_wrappers;
           + u_rx_large.reads + u_retry_large.reads + u_tx_small.reads + u_rx_small.reads
           + u_retry_small.reads + u_flops_1rw.reads;
     if (!u_deskew.u_ram.MAPPED || !u_hold_large.u_ram.MAPPED || !u_hold_small.u_ram.MAPPED
-        || !u_desc.u_ram.MAPPED || !u_base.u_ram.MAPPED || u_len.u_ram.MAPPED) begin
+        || !u_desc.u_ram.MAPPED || !u_base.u_ram.MAPPED || u_len.u_ram.MAPPED
+        || !u_tx_large.u_ram.MAPPED) begin
       $display("FAIL ram_wrappers: mapping differs from the arrays it stands for");
     end else if (errors != 0 || u_deskew.reads == 0 || u_tx_large.reads == 0) begin
       $display("FAIL ram_wrappers: %0d mismatches in %0d checked reads", errors, reads);
