@@ -36,9 +36,9 @@ module sdl_tb_link_probe #(
   // Sent time of the last END with this CRC field at or before a time, 0 if none. The
   // bound keeps out a later frame whose END happens to carry the same CRC field, such as
   // an FCT frame resent in the same episode.
-  function automatic time end_time(input logic [15:0] crc, input time before);
+  function automatic time end_time(input logic [15:0] crc, input time sent_by);
     for (int i = ends_sent.size() - 1; i >= 0; i--) begin
-      if (ends_sent[i].crc == crc && ends_sent[i].at <= before) return ends_sent[i].at;
+      if (ends_sent[i].crc == crc && ends_sent[i].at <= sent_by) return ends_sent[i].at;
     end
     return 0;
   endfunction
