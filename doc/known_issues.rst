@@ -20,22 +20,16 @@ are in the README and in :doc:`verification`.
   stood in front of a slot start reached 3 (5 in the small build), against a worst case
   of one or two per VC, because the FCT generator cannot be driven that far from the
   ports.
-- Of the seven blocks of the layout plan, only ``sdl_lane`` has passed ``make pnr``
-  (RTL of ``801aedb``). The runs on ``sdl_rtx`` and ``sdl_rrx`` (RTL of ``a260317``,
-  with the macro power grid of ``syn/pdn.tcl``) did not finish in the time available on
-  a shared machine and were stopped, ``sdl_rtx`` in the hold repair after clock tree
-  synthesis (worst hold -181 ps, from -249 ps at ``u_retry.in_words``, no setup
-  violation) and ``sdl_rrx`` in the second iteration of detailed routing. ``sdl_mlane``, ``sdl_mac``, ``sdl_mgmt`` and the
-  one-VC ``sdl_vcb`` were not run, and the reduced ``sdl_vcb`` has only been taken
-  through the flow's synthesis. ``make pnr-all`` has not been run as a whole, and the
-  summary step of ``syn/pnr_report.tcl`` has not run on a routed database since the
-  commit and the router count moved into it. Its table step was tried on hand-written
-  summaries (a pass, a negative slack, an unparsed line, a missing line and a missing
-  file).
-- The macro power grid has not yet been through a finished run. On the ``sdl_rtx``
-  floorplan every macro has 72 to 110 M4 to M5 vias on each supply net, but the flow's
-  final IR analysis, which stopped the earlier ``sdl_rtx`` run on an unconnected macro,
-  has not yet run on a block with macros.
+- Of the seven blocks of the layout plan, ``sdl_lane`` (RTL of ``801aedb``) and
+  ``sdl_rrx`` (RTL of ``eeba19e``) have passed ``make pnr``. The run on ``sdl_rtx`` (RTL of
+  ``eeba19e``) had no setup or hold violation after global routing, but its detailed
+  routing still had 3,411 violations in its second iteration after about 80 minutes on two
+  cores and was stopped, and the unit's RTL has changed since. ``sdl_mlane``, ``sdl_mac``,
+  ``sdl_mgmt`` and the one-VC ``sdl_vcb`` were not run, and the one-VC ``sdl_vcb`` of the
+  present store has not been through the flow's synthesis either. ``make pnr-all`` has not
+  been run as a whole. The summary and table steps of ``syn/pnr_report.tcl`` ran on the
+  finished ``sdl_rrx``, whose final IR analysis also passed with the macro power grid. See
+  :doc:`implementation`, section Layout.
 - ``make gls`` has been run in part, on the small build only, on the netlist of the RTL
   of ``bd72daa``. The reset check from X passed. The top-level test on the netlist has
   not run: its Verilator build was stopped unfinished after 55 minutes beside the other

@@ -85,7 +85,8 @@ The targets are the requirements' figures, measured in the large build by `make 
 | Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1472 ps | +1888 ps | `make synth` |
 | Worst setup slack on `rx_clk`, same conditions | +2008 ps | +2146 ps | `make synth` |
 | Layout of `sdl_lane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 5,497 of 5,497, 0, +1839 / +2242 ps, +4.0 / +17.5 ps | | `make pnr` |
-| Layout of `sdl_rtx`, `sdl_rrx` (whole) | not finished | | `make pnr` |
+| Layout of `sdl_rrx` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 8,936 of 8,936, 0, +1446 / +2124 ps, +14.9 / +9.9 ps | | `make pnr` |
+| Layout of `sdl_rtx` (whole) | not finished (detailed routing stopped with 3,411 violations) | | `make pnr` |
 | Layout of `sdl_mlane`, `sdl_mac`, `sdl_mgmt` (whole) and `sdl_vcb` (one VC, full-size buffers) | not run | | `make pnr` |
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
