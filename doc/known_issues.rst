@@ -172,7 +172,7 @@ Weaknesses found by reasoning or by unit harnesses
   put the small build over its budget and was not added.
 - The ``link_up`` and ``mask_change`` registers of ``sdl_mlane_link`` reach the credit
   registers of ``sdl_mac`` through ``sdl_rtx`` (``u_bcast.enable`` to ``grant_take``), at
-  +892 ps and +780 ps in the netlist with units kept. These paths cross three units, so
+  +728 ps and +646 ps in the netlist of ``make synth-units``. These paths cross three units, so
   the port budgets of a unit-by-unit layout do not bound them. The DLL reset path of the
   same kind is registered in ``sdl_rtx`` (:doc:`implementation`).
 - The APB master of the testbench leaves an idle cycle between transfers, so a read of a
