@@ -57,7 +57,10 @@ Not yet tested
   bound on credit follows the end's own ACK numbers. An arbiter that decides three cycles
   late is caught in the large build (mutant m35) but passes ``qos_priority`` and
   ``qos_priority_tick`` in the small build, where eight cycles late is caught (m36). The
-  limits of the check are in :doc:`verification`, section Scheduler model and tests.
+  limits of the check are in :doc:`verification`, section Scheduler model and tests. With
+  this model the small build's list has passed in full, but only 30 of the 104 runs of
+  the large build's list have been made (all passing), and neither list has been run with
+  ``make test-top`` or ``make test-large``, which build with coverage.
 - The ``sdl_mac`` unit testbench's cycle model was written with the RTL at hand, so it is
   not an independent model in the sense of the verification plan. The top-level arbiter
   model is independent.

@@ -1382,8 +1382,10 @@ With the rules above, the eight large-build tests of `Failures traced in the lar
 build`_ and the large build's QoS tests (``qos_priority``, ``qos_priority_tick``,
 ``qos_slot_tick``, ``qos_slot_timer``, ``qos_flags``) passed. So did the eleven of them that
 ``dv/tests/cases/small.list`` holds (all but ``frame_counts`` and ``qos_priority_tick``),
-and ``credit_violation``, with the check of end A on up to the forged FCT. Those runs used
-testbenches built without coverage at ``-O0``, one test at a time. RUN_REST
+and ``credit_violation``, with the check of end A on up to the forged FCT. The rest of the
+small list passed too, 58 of 58 in all. Of the large list, 30 of its 104 runs have been
+made with these rules, all passing, and the other 74 have not been run with them. These
+runs used testbenches built without coverage at ``-O0``, one test at a time.
 
 .. list-table::
    :header-rows: 1
