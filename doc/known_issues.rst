@@ -44,7 +44,9 @@ are in the README and in :doc:`verification`.
   section Continuous integration. What remains is mostly the C++ compile of the
   testbenches and of the top-level mutant copies.
   The unit testbench build of commit ``827b119`` took ``make -j2 tbs`` from 1,140 s to
-  780 s, but the whole of ``.ci/run`` has not been rerun with it.
+  780 s, but the whole of ``.ci/run`` has not been rerun on two cores since. The later
+  additions (the arbiter check in every test, two mutant rows with top-level copies and
+  the 2-bit proofs) were timed only on five cores, where ``.ci/run`` took 1,240 s.
 
 Not yet tested
 --------------

@@ -2689,8 +2689,19 @@ minutes (``make mutants-ci``) before the changes above, 93 minutes in all.
 After that run the unit testbenches moved to the same build as the top-level ones (commit
 ``827b119``). On a clean clone of that commit, ``make -j2 tbs JOBS=2`` alone took 780 s on
 the same two cores against 1,140 s, and the unit lists and the small top-level list then
-passed on those binaries. The whole of ``.ci/run`` has not been run again on that
-commit, so we expect about 49 minutes for it but have not measured it.
+passed on those binaries. The whole of ``.ci/run`` has not been run again on two cores
+since, so we expect about 49 minutes for the build of that commit but have not measured it.
+
+Later commits added the arbiter check to every top-level test, the test
+``dll_fresh_outage``, the 2-bit proofs and the mutant rows m35 and m36, each of which builds
+a top-level copy. The last whole run, on a clean clone of commit ``20738b9`` with an empty
+home folder, used five cores (``taskset -c 0,1,3,4,5``, ``nproc`` 5) while a layout ran on
+two others. It passed in 1,240 s: ``make lint elab`` 21 s, ``make -j5 tbs`` 267 s, ``make
+coverage`` 272 s (every list passed, 99.5 % of lines and 99.1 % of branches, every cover
+point of the plan hit), ``make synth-ram-check`` 8 s, ``make formal`` 138 s and ``make
+mutants-ci`` 534 s (m35 and m36 killed by the arbiter check in 273 s and 208 s). That
+commit has not been timed on two cores, so the 60-minute limit there is shown only for
+``79d721b``.
 
 Gate-level simulation
 ---------------------

@@ -65,12 +65,12 @@ OpenROAD flow scripts for `make synth`, and rumur for `make model`.
 
 ## Measured results
 
-The targets are the requirements' figures, measured in the large build by `make test-large` on commit 725e290 (the smaller VC buffer store), with the testbench built without coverage.
+The targets are the requirements' figures, measured in the large build by `make test-large`, run inside `make coverage` by `.ci/run` on commit 20738b9.
 
 | Figure | Measured | Target | Test |
 |---|---|---|---|
 | Latency, last byte accepted to first byte out, idle link, zero-length cable | 30.3 cycles | at most 48 | `latency` |
-| Retry, corrupted frame fully delivered after its END at the far `sdl_rrx`, 100 m cable | 438 cycles worst at 81 of 82 positions, the other not measured (see `doc/known_issues.rst`) | 456 (round trip 359 + 33 + 64) | `retry_target` |
+| Retry, corrupted frame fully delivered after its END at the far `sdl_rrx`, 100 m cable | 438 cycles worst, 82 of 82 positions | 456 (round trip 359 + 33 + 64) | `retry_target` |
 | Broadcast, port acceptance to SBF at the PHY, normal traffic and during a retry | 12 and 20 cycles | 49 | `bc_latency` |
 | Broadcast, port offered every cycle so the B window fills | 14 cycles | 49 | `bc_latency_window` |
 | Share of each VC against its reservation, 10,000 frames, one priority | 0.16 % worst | 2 % | `qos_share`, `qos_share_100m` |
@@ -80,18 +80,18 @@ The targets are the requirements' figures, measured in the large build by `make 
 
 | Figure | Large build | Small build | Measured by |
 |---|---|---|---|
-| Standard cells after synthesis | 215,325 | 52,169 | `make synth` |
-| Memory macros | 97 | 23 | `make synth` |
-| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1472 ps | +1888 ps | `make synth` |
-| Worst setup slack on `rx_clk`, same conditions | +2008 ps | +2146 ps | `make synth` |
+| Standard cells after synthesis | 166,911 | 47,847 | `make synth` |
+| Memory macros | 57 | 23 | `make synth` |
+| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1605 ps | +1878 ps | `make synth` |
+| Worst setup slack on `rx_clk`, same conditions | +2006 ps | +2121 ps | `make synth` |
 | Layout of `sdl_lane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 5,497 of 5,497, 0, +1839 / +2242 ps, +4.0 / +17.5 ps | | `make pnr` |
 | Layout of `sdl_rrx` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 8,936 of 8,936, 0, +1446 / +2124 ps, +14.9 / +9.9 ps | | `make pnr` |
 | Layout of `sdl_rtx` (whole) | not finished (detailed routing stopped with 3,411 violations) | | `make pnr` |
 | Layout of `sdl_mlane`, `sdl_mac`, `sdl_mgmt` (whole) and `sdl_vcb` (one VC, full-size buffers) | not run | | `make pnr` |
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
-`sdl_rrx` input, measured in the same run. The synthesis figures were taken from commit 4d92eb9, before the smaller VC buffer store (`make synth-units` on 725e290 gives 176,953 cells and 57 macros for the large build, see `doc/implementation.rst`), and the `sdl_lane` layout from
-801aedb, whose `sdl_lane` files are unchanged since. Each block is laid out alone, whole,
+`sdl_rrx` input, measured in the same run. The synthesis figures were taken from the RTL of commit 98edef6, the `sdl_lane` layout from
+801aedb, whose `sdl_lane` files are unchanged since, and the `sdl_rrx` layout from eeba19e. Each block is laid out alone, whole,
 because each is under 40,000 cells. The exception is `sdl_vcb`, which has about 85,000
 cells with eight VCs and is laid out with one VC and the large build's buffer sizes, set by
 `syn/config.mk` (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
