@@ -20,23 +20,19 @@ are in the README and in :doc:`verification`.
   stood in front of a slot start reached 3 (5 in the small build), against a worst case
   of one or two per VC, because the FCT generator cannot be driven that far from the
   ports.
-- Of the seven blocks of the layout plan, ``sdl_lane`` (RTL of ``801aedb``) and
-  ``sdl_rrx`` (RTL of ``eeba19e``) have passed ``make pnr``. The run on ``sdl_rtx`` (RTL of
-  ``eeba19e``) had no setup or hold violation after global routing, but its detailed
-  routing still had 3,411 violations in its second iteration after about 80 minutes on two
-  cores and was stopped, and the unit's RTL has changed since. ``sdl_mlane``, ``sdl_mac``,
-  ``sdl_mgmt`` and the one-VC ``sdl_vcb`` were not run, and the one-VC ``sdl_vcb`` of the
-  present store has not been through the flow's synthesis either. ``make pnr-all`` has not
-  been run as a whole. The summary and table steps of ``syn/pnr_report.tcl`` ran on the
-  finished ``sdl_rrx``, whose final IR analysis also passed with the macro power grid. See
-  :doc:`implementation`, section Layout.
-- ``make gls`` has been run in part, on the small build only, on the netlist of the RTL
-  of ``bd72daa``. The reset check from X passed. The top-level test on the netlist has
-  not run: its Verilator build was stopped unfinished after 55 minutes beside the other
-  jobs of a shared machine, and a first try on the platform's Verilog cell models was
-  stopped by the kernel for lack of memory. The large build's netlist was not checked, and neither
-  were its units, because ``make synth-large`` could not finish on that machine in the
-  time available.
+- Of the seven blocks of the layout plan, ``sdl_lane`` (RTL of ``801aedb``), ``sdl_rrx``
+  and ``sdl_rtx`` (both RTL of ``eeba19e``) have passed ``make pnr``. ``sdl_rtx`` has changed
+  since by one flip-flop (the copy of the DLL reset register) and has not been laid out
+  again. ``sdl_mlane``, ``sdl_mac``, ``sdl_mgmt`` and the one-VC ``sdl_vcb`` were not run,
+  and the one-VC ``sdl_vcb`` of the present store has not been through the flow's
+  synthesis either. ``make pnr-all`` has not been run as a whole. The summary and table
+  steps of ``syn/pnr_report.tcl`` ran on the finished ``sdl_rrx`` and ``sdl_rtx``, whose
+  final IR analysis also passed with the macro power grid. See :doc:`implementation`,
+  section Layout.
+- ``make gls`` has been run in part. The reset check from X passed on the netlists of both
+  builds (RTL of ``98edef6``), but the top-level test has not run on a netlist of either
+  build. Its only try, on the small build's netlist of an earlier RTL, was stopped in
+  Verilator's C++ compile after 55 minutes beside the other jobs of a shared machine.
 - ``.ci/run`` took 3,294 s (55 minutes) on two cores, measured on a clean clone of commit
   ``79d721b`` (``taskset -c 0,1``, ``nproc`` 2). That is within the 60-minute limit but
   not the requirements' half hour. The largest steps are ``make -j2 tbs`` (1,140 s),

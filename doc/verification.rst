@@ -2694,14 +2694,16 @@ since, so we expect about 49 minutes for the build of that commit but have not m
 
 Later commits added the arbiter check to every top-level test, the test
 ``dll_fresh_outage``, the 2-bit proofs and the mutant rows m35 and m36, each of which builds
-a top-level copy. The last whole run, on a clean clone of commit ``20738b9`` with an empty
-home folder, used five cores (``taskset -c 0,1,3,4,5``, ``nproc`` 5) while a layout ran on
-two others. It passed in 1,240 s: ``make lint elab`` 21 s, ``make -j5 tbs`` 267 s, ``make
+a top-level copy. A whole run on a clean clone of commit ``20738b9`` with an empty home
+folder used five cores (``taskset -c 0,1,3,4,5``, ``nproc`` 5) while a layout ran on two
+others. It passed in 1,240 s: ``make lint elab`` 21 s, ``make -j5 tbs`` 267 s, ``make
 coverage`` 272 s (every list passed, 99.5 % of lines and 99.1 % of branches, every cover
 point of the plan hit), ``make synth-ram-check`` 8 s, ``make formal`` 138 s and ``make
-mutants-ci`` 534 s (m35 and m36 killed by the arbiter check in 273 s and 208 s). That
-commit has not been timed on two cores, so the 60-minute limit there is shown only for
-``79d721b``.
+mutants-ci`` 534 s (m35 and m36 killed by the arbiter check in 273 s and 208 s). The run
+on commit ``553bca7``, which changes only documents against it, used six cores beside the
+layout and two gate-level checks and passed in 1,365 s (``make -j6 tbs`` 206 s, ``make
+coverage`` 281 s, ``make formal`` 220 s, ``make mutants-ci`` 630 s). Neither commit has
+been timed on two cores, so the 60-minute limit there is shown only for ``79d721b``.
 
 Gate-level simulation
 ---------------------
@@ -2772,13 +2774,14 @@ unknown outputs, which shows that the check can fail.
 Results
 ~~~~~~~
 
-We ran ``make gls-x-small`` on the netlist that ``make synth-small`` wrote from the RTL
-of ``bd72daa`` (52,169 cells and 23 macros, the figures of :doc:`implementation`).
-``make gls-test-small`` was started on the same netlist. Its Verilator front end took 43
-minutes on the shared machine, and the build was stopped 12 minutes into the C++ compile,
-so the top-level test has not yet run on a netlist. ``traffic_short`` seed 19 passes on
-the RTL of the small build (run by hand on the binary of ``make tbs``). The large build
-was not run (see :doc:`known_issues`).
+We ran ``make gls-x-small`` and ``make gls-x-large`` on the netlists that ``make synth``
+wrote from the RTL of ``98edef6`` (47,847 cells and 23 macros, and 166,911 cells and 57
+macros, the figures of :doc:`implementation`). Each took a few minutes on one core of a
+shared machine. The top-level test on a netlist (``make gls-test-small`` and
+``gls-test-large``) has not run. An earlier try on the small build's netlist of ``bd72daa``
+spent 43 minutes in Verilator's front end and was stopped 12 minutes into the C++ compile,
+and we did not start it again. ``traffic_short`` seed 19 passes on the RTL of both builds
+in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -2788,10 +2791,13 @@ was not run (see :doc:`known_issues`).
      - result
    * - reset from X (``gls-x-small``)
      - small
-     - 2,002 falling edges checked, no X or Z on any listed output, CONFIG read as
-       ``0x211``
+     - pass, 2,002 cycles checked, no X or Z on any listed output (``tready`` and
+       ``tvalid`` of 2 VCs, broadcast ``ready`` and ``valid``, ``pready``, ``pslverr``,
+       ``irq``, and ``tx_en``, ``rx_en`` and ``tx_data`` of 1 lane)
+   * - reset from X (``gls-x-large``)
+     - large
+     - pass, 2,002 cycles checked, no X or Z on the same outputs of 8 VCs and 4 lanes
    * - reset from X without reset (``+NO_RESET``)
-     - small
-     - fails as it must: ``tready``, ``tvalid``, broadcast ``ready`` and ``valid``,
-       ``irq``, ``tx_en`` and ``rx_en`` are X from the first checked edge, and the run
-       stops at the twentieth report
+     - small and large
+     - fails as it must: ``tready`` and ``tvalid`` are X from the first checked edge,
+       and the run stops at the twentieth report

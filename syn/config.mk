@@ -14,7 +14,7 @@ endif
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 # REDUCED BLOCKS
-# sdl_vcb has about 128,000 cells with eight VCs, past the 40,000 that one layout takes
+# sdl_vcb has about 85,000 cells with eight VCs, past the 40,000 that one layout takes
 # whole. It is laid out with one VC and the large build's buffer sizes.
 ifeq ($(SDL_BLOCK),sdl_vcb)
 export VERILOG_TOP_PARAMS = CFG '{num_lanes:4,dp_words:2,num_vcs:1,retry_words:1024,rx_vc_words:512,tx_vc_words:256}
