@@ -7,8 +7,13 @@ faults they could show. A second reading of the plan against the requirements ad
 cases R2-1 to R2-5, and a comparison of the specification with the receiver added R3-1.
 The plan was fixed in each case as the table says.
 
-The last column names the test or run that covers each case. A covering test that fails
-is listed in :doc:`known_issues`.
+The last column names the test or run that covers each case and the make target that runs
+it. ``make test-lane``, ``make test-dll``, ``make test-top`` and ``make test-large`` run in
+CI inside ``make coverage``, and ``make formal`` runs in CI as well. Every test and proof
+named here under one of these targets passed in the ``.ci/run`` of commit ``c69338c``.
+``make regress`` and ``make synth`` run outside CI, and ``make regress`` last ran on the
+testbenches of commit ``79d721b``, where all 16 runs passed. A covering test that fails is
+listed in :doc:`known_issues`.
 
 .. list-table::
    :header-rows: 1
@@ -26,8 +31,10 @@ is listed in :doc:`known_issues`.
      - requirement miss
      - ALIGN carries a CRC-8. Alignment and mask are taken only from a column in which
        every named lane has an ALIGN with a good CRC-8 and the same mask.
-     - ``retry_control_words`` and ``retry_target`` (``make test-large``, ALIGN words on
-       one lane and on four), ``align_empty`` for a good ALIGN with an empty mask
+     - ``retry_control_words`` (``make test-top``, and ``make test-large`` with ALIGN words
+       on one lane and on four), ``retry_target`` (``make test-large``, one lane and four),
+       and ``align_empty`` (``make test-top``, ``make test-large``) for a good ALIGN with an
+       empty mask
    * - DR-2
      - The broadcast sink holds ready low. Broadcasts are accepted and acknowledged, the
        fifth finds the receive FIFO full and is dropped after the sender released it.
@@ -46,8 +53,8 @@ is listed in :doc:`known_issues`.
        no longer names. A mask change rewinds both sequence spaces to the oldest
        unacknowledged frame, keeping the polarity.
      - ``lane_loss`` (nine seeds: loss of signal, disconnect and receive reset in each
-       direction), ``degrade`` and ``reconnect`` seeds 17 and 20 to 26
-       (``make test-large``)
+       direction) and ``degrade`` (``make test-large``), ``reconnect`` seed 17 (``make
+       test-top``, ``make test-large``) and seeds 20 to 26 (``make regress``)
    * - DR-4
      - A broadcast is accepted as a maximum data frame starts and a NACK arrives near the
        frame's end. Sending up to 8 unacknowledged broadcasts first puts the broadcast on
@@ -66,16 +73,17 @@ is listed in :doc:`known_issues`.
      - At the boundary a first transmission whose VC is not allowed in the new slot ends
        at once, its unsent words stay in the TX buffer and its unused credit is refunded.
        The MAC decides again at every slot change.
-     - ``qos_slot_tick`` and ``qos_slot_timer`` (``make test-large``), boundaries at every
-       offset into a maximum frame with FCTs owed and a broadcast pending
+     - ``qos_slot_tick`` and ``qos_slot_timer`` (``make test-large``, and ``make test-top``
+       against the small build's limit), boundaries at every offset into a maximum frame
+       with FCTs owed and a broadcast pending
    * - DR-6
      - A bit flip in the type character of a CC word keeps it from being removed, so the
        lane slips one word. Lanes realign only every 256 columns, so the resend arrives
        misaligned and a second episode follows.
      - requirement miss
      - Every resend starts with an ALIGN column, on which the receiver realigns.
-     - ``retry_control_words`` and ``retry_target`` (``make test-large``), CC words on one
-       lane and on four
+     - ``retry_control_words`` (``make test-top``, and ``make test-large`` with CC words on
+       one lane and on four) and ``retry_target`` (``make test-large``, one lane and four)
    * - DR-7
      - The retry budget was counted to the first byte of the resent frame, but a 64-word
        frame leaves the VC port in 32 beats. Counted to the last beat the plan gave round
@@ -94,7 +102,7 @@ is listed in :doc:`known_issues`.
      - The broadcast holding buffer is a circular buffer with write, commit and read
        pointers, two frames plus slack.
      - ``bc_burst`` and ``positions_bc`` (``make test-dll``), ``bc_back_to_back`` and
-       ``retry_bc_positions`` (``make test-large``)
+       ``retry_bc_positions`` (``make test-top``, ``make test-large``)
    * - DR-9
      - After a reconnect with lost ACKs the retry buffer is nearly full. One frame is
        released and the next is fixed at 64 words with only 40 free, so it overwrites an
@@ -117,7 +125,8 @@ is listed in :doc:`known_issues`.
        the 3.2 ns period.
      - timing risk
      - Two pipeline stages.
-     - ``make synth``: no failing setup path in either build (:doc:`implementation`)
+     - ``make synth`` (outside CI) on the RTL of ``98edef6``, which is also the RTL of
+       ``c69338c``: no negative setup slack in either build (:doc:`implementation`)
    * - R2-1
      - A reset end clears its DLL-fresh flag after sending its first frame, but the cable
        drops before the far end's link came up. At the next link-up both flags are clear,
@@ -126,7 +135,8 @@ is listed in :doc:`known_issues`.
      - The flag is cleared only when a frame from the far end has been accepted. At
        link-up both ends reset their data link layer whenever either flag is set.
      - ``dll_fresh`` and ``dll_fresh_outage`` (``make test-top``, ``make test-large``),
-       and assertion ``a_fresh_clears_on_accept`` in ``sdl_mlane_link``
+       and assertion ``a_fresh_clears_on_accept`` in ``sdl_mlane_link``, on in every
+       RTL simulation
    * - R2-2
      - One lane receives only error words (data stuck at zero, clock running). The bucket
        counts only an error after a good word, so it never overflows, the lane stays in
@@ -134,7 +144,7 @@ is listed in :doc:`known_issues`.
      - hang
      - The bucket also gains its increment for every eighth consecutive error word, so an
        unbroken run of errors overflows it and disconnects the lane.
-     - stuck receiver in the ``sdl_lane`` unit testbench (``make test-lane``) and
+     - ``t_bucket_stuck`` in the ``sdl_lane`` unit testbench (``make test-lane``) and
        ``stuck_lane`` (``make test-large``)
    * - R2-3
      - The broadcast sink is stalled with four accepted broadcasts queued when the far end
@@ -151,8 +161,9 @@ is listed in :doc:`known_issues`.
      - requirement miss
      - ALIGN carries an abort flag under its CRC-8. A good ALIGN column with the flag
        makes the receiver discard an open frame without an error.
-     - ``mask_change`` and ``abort_lost`` (``make test-dll``), ``lane_rejoin`` (zero
-       episodes) and ``reconnect`` seeds 17 and 20 to 26 (``make test-large``)
+     - ``mask_change`` and ``abort_lost`` (``make test-dll``), ``lane_rejoin`` (``make
+       test-large``, zero episodes), ``reconnect`` seed 17 (``make test-top``, ``make
+       test-large``) and seeds 20 to 26 (``make regress``)
    * - R2-5
      - A broadcast placed between SIF and its END is accepted before the idle frame is
        checked, so SIF's last B number is one behind, which is a sequence error on an
@@ -161,10 +172,11 @@ is listed in :doc:`known_issues`.
      - No broadcast is placed between SIF and its END. This delays a broadcast by one
        word at most. A receiver that finds an SBF inside an idle frame treats it as a
        framing error.
-     - assertion ``a_no_bcast_in_sif`` in ``sdl_rtx``, active in every test, ``clean`` and
-       ``positions_bc`` (``make test-dll``), ``bc_idle`` (``make test-large``, zero
-       episodes), and ``bc_nest_rx`` (``make test-dll``, a broadcast built by the testbench
-       inside an FCT frame and inside an idle frame)
+     - assertion ``a_no_bcast_in_sif`` in ``sdl_rtx_frame``, active in every RTL
+       simulation, ``clean`` and ``positions_bc`` (``make test-dll``), ``bc_idle`` (``make
+       test-top``, ``make test-large``, zero episodes), and ``bc_nest_rx`` (``make
+       test-dll``, a broadcast built by the testbench inside an FCT frame and inside an
+       idle frame)
    * - R3-1
      - The plan repeats NACK on each old-polarity start word during an episode, and it also
        acts on start word parameters only after the END check. The polarity is such a
