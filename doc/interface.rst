@@ -3,9 +3,11 @@ Interface
 
 The codec is ``sdl_codec``. Its configuration struct ``CFG`` sets lanes (NL), datapath
 words (DP), VCs (NV) and buffer sizes, and its type parameters are the request and
-response structs of its ports. The build tops ``sdl_codec_large`` and
-``sdl_codec_small`` fix both. Every port is on ``clk`` except where the table says
-otherwise.
+response structs of its ports. The build tops fix both. ``sdl_codec_large`` sets
+``SDL_CFG_LARGE`` (NL 4, DP 2, NV 8) and ``sdl_axis64_req_t``, and ``sdl_codec_small`` sets
+``SDL_CFG_SMALL`` (NL 1, DP 1, NV 2) and ``sdl_axis32_req_t``. The other five structs are
+the same in both builds, and the buffer sizes are given in :doc:`specification`, section
+Builds. Every port is on ``clk`` except where the table says otherwise.
 
 Parameters
 ----------
@@ -173,10 +175,10 @@ Reset behaviour at the ports
 ----------------------------
 
 While ``rst_n`` is low, ``tready`` of every slave port, ``s_bc_rsp.ready`` and
-``pready`` are low, and ``tvalid`` of every master port, ``m_bc_req.valid``, ``tx_en``
-and ``irq`` are low. The core leaves reset at the third ``clk`` edge after ``rst_n``
-rises: two edges of the reset synchronizer and one more register, which releases the ready
-registers of the packet and broadcast ports one edge ahead of the rest.
+``pready`` are low, and ``tvalid`` of every master port, ``m_bc_req.valid``, ``tx_en``,
+``rx_en`` and ``irq`` are low. The core leaves reset at the third ``clk`` edge after
+``rst_n`` rises: two edges of the reset synchronizer and one more register, which releases
+the ready registers of the packet and broadcast ports one edge ahead of the rest.
 
 - ``tready`` of every slave port and ``s_bc_rsp.ready`` are high from the first cycle
   after the core leaves reset, so a beat or a broadcast offered in that cycle is accepted
