@@ -1335,8 +1335,9 @@ registers, so the runner applies the patch in place of a line
 (``make mutants-ci MUTANT_CI_UNITS="m35 m36"``).
 
 The results below come from builds of the patched copies made by hand with the
-testbench's flags at ``-O0`` without coverage, each run on its test once. The rows have
-not yet been run through the runner.
+testbench's flags at ``-O0`` without coverage, each run on its test once. Through the
+runner, in ``make mutants-ci`` of the ``.ci/run`` of commit ``c69338c``, m35 and m36 were
+both killed by a test check (316 s and 259 s for the copy, build and run of each).
 
 .. list-table::
    :header-rows: 1
@@ -1378,14 +1379,12 @@ end A credit on VC1 and takes it from VC0, and the far wire monitor decodes the 
 sent, so from then on end A's credit differs from anything the model can see. End B's
 check stays on. Each test prints the frames checked and skipped by each end's model.
 
-With the rules above, the eight large-build tests of `Failures traced in the large
-build`_ and the large build's QoS tests (``qos_priority``, ``qos_priority_tick``,
-``qos_slot_tick``, ``qos_slot_timer``, ``qos_flags``) passed. So did the eleven of them that
-``dv/tests/cases/small.list`` holds (all but ``frame_counts`` and ``qos_priority_tick``),
-and ``credit_violation``, with the check of end A on up to the forged FCT. The rest of the
-small list passed too, 58 of 58 in all. Of the large list, 30 of its 104 runs have been
-made with these rules, all passing, and the other 74 have not been run with them. These
-runs used testbenches built without coverage at ``-O0``, one test at a time.
+With the rules above, both top-level lists passed in full in the ``.ci/run`` of commit
+``c69338c``, on the coverage binaries of ``make tbs``: 59 of 59 runs of
+``dv/tests/cases/small.list`` (``make test-top``) and 105 of 105 of
+``dv/tests/cases/large.list`` (``make test-large``), with the check of both ends on in every
+run and that of end A in ``credit_violation`` on up to the forged FCT. The eight
+large-build tests of `Failures traced in the large build`_ are among them.
 
 .. list-table::
    :header-rows: 1
@@ -2357,12 +2356,13 @@ the runner's own eqy flow, or a script that runs outside the runner and outside 
 runner does not run rows of the second kind and lists each of them with the command that
 proves it.
 
-CI runs the rows of ``sdl_lane``, ``sdl_rtx``, ``sdl_rrx`` and ``sdl_mac``
-(``make mutants-ci``). In the run on a clean clone, 15 of those 18 were killed (six of them
-by an assertion in the mutated unit), m03 was shown equivalent by eqy, and m09 and m24
-are waived: m09 changes hold words that are never read, and m24 differs only when BW_MIN
-is not below BW_MAX, which the register description forbids. The rows of ``sdl_mlane``,
-``sdl_vcb`` and ``sdl_mgmt`` are described below.
+CI runs the rows of all seven units and m35 and m36 (``make mutants-ci``), every row
+except m29 and m30, whose proof runs outside CI (see `Rows of sdl_mgmt`_). In the
+``.ci/run`` of commit ``c69338c`` every base test passed, and of the 30 rows run, 26 were
+killed (9 of them by an assertion), m03 and m22 were shown equivalent by eqy, and m09 and
+m24 survived as waived: m09 changes hold words that are never read, and m24 differs only
+when BW_MIN is not below BW_MAX, which the register description forbids. The rows of
+``sdl_mlane``, ``sdl_vcb`` and ``sdl_mgmt`` are described in more detail below.
 
 Runner
 ~~~~~~
@@ -2449,6 +2449,8 @@ nearest the recorded line, which is the loop that counts the broadcasts dropped 
 reset. Its extra pass reads one entry beyond the FIFO, and eqy shows the module unchanged.
 
 The results are those of ``bash dv/mutants/run.sh mlane vcb``. Every base test passed.
+``make mutants-ci`` in the ``.ci/run`` of commit ``c69338c`` gave every row the same
+verdict.
 
 .. list-table::
    :header-rows: 1
@@ -2458,11 +2460,11 @@ The results are those of ``bash dv/mutants/run.sh mlane vcb``. Every base test p
      - Test
      - Verdict
    * - m05
-     - ``sdl_mlane_tx``, line 82: a control word other than CW_ALIGN is taken for an ALIGN
+     - ``sdl_mlane_tx``, line 84: a control word other than CW_ALIGN is taken for an ALIGN
      - ``top_large flips 16``
      - killed by a test check (the link never comes up)
    * - m06
-     - ``sdl_mlane_tx``, line 233: ``tx_ready`` resets high
+     - ``sdl_mlane_tx``, line 235: ``tx_ready`` resets high
      - ``top_large clean_counters 19``
      - survived ``flips 16``, killed by the reset check of the multi-lane layer
    * - m07
@@ -2490,7 +2492,7 @@ The results are those of ``bash dv/mutants/run.sh mlane vcb``. Every base test p
    * - m33
      - ``sdl_vcb_rx``, line 145: the EEP word of a peer reset lowers the append count
      - ``top_large core_reset_a 12``
-     - survived ``traffic 4``, killed by a test check (packets of the old session
+     - survived ``traffic 4``, killed by a test check (packets from before the peer reset
        delivered without their EEP end, joined to later words)
 
 m06 and m08 change only reset values inside the multi-lane layer, which no port of the
@@ -2533,12 +2535,13 @@ read data register is cleared after each transfer (see :doc:`interface`, "APB po
   dv/mutants/prove_mgmt.sh m29 m30`` on the present ``sdl_mgmt``, and eqy showed both rows
   equivalent in both builds.
 
-The runner's own base build of the small top-level testbench did not finish on the loaded
-machine, so ``make mutants-ci`` has not been run with ``sdl_mgmt`` in its list. m28 was run
-by hand in the runner's way: a copy of ``rtl/``, the row applied by the same line search and
-line replacement, a build of the small top-level testbench from the copy, and the row's
-test. The unmodified RTL passed ``reset_access`` (seed 15, 21 s), ``registers``
-(seed 31, 84 s) and ``slot_mask_write`` (seed 61, 58 s).
+Before ``make mutants-ci`` ran with ``sdl_mgmt`` in its list, m28 was run by hand in the
+runner's way: a copy of ``rtl/``, the row applied by the same line search and line
+replacement, a build of the small top-level testbench from the copy, and the row's test.
+The unmodified RTL passed ``reset_access`` (seed 15, 21 s), ``registers`` (seed 31, 84 s)
+and ``slot_mask_write`` (seed 61, 58 s). The first error of m28 in the table is from that
+run. In the ``.ci/run`` of commit ``c69338c`` the runner's base runs of ``reset_access`` 15
+and ``slot_mask_write`` 61 passed, and both m28 and m34 were killed by a test check.
 
 .. list-table::
    :header-rows: 1
@@ -2565,8 +2568,8 @@ test. The unmodified RTL passed ``reset_access`` (seed 15, 21 s), ``registers``
    * - m34
      - ``sdl_mgmt``, line 273: no slot table write is passed to ``sdl_mac``
      - ``top_small slot_mask_write 61``
-     - not run. Its build did not finish in time. The same fault on the old form of the
-       line (m27) was killed by this test.
+     - killed by a test check in ``make mutants-ci`` of the ``.ci/run`` of ``c69338c``.
+       The same fault on the old form of the line (m27) was killed by this test before.
 
 Continuous integration
 ----------------------
