@@ -56,9 +56,9 @@ Not yet tested
   late is caught in the large build (mutant m35) but passes ``qos_priority`` and
   ``qos_priority_tick`` in the small build, where eight cycles late is caught (m36). The
   limits of the check are in :doc:`verification`, section Scheduler model and tests. With
-  this model the small build's list has passed in full, but only 30 of the 104 runs of
-  the large build's list have been made (all passing), and neither list has been run with
-  ``make test-top`` or ``make test-large``, which build with coverage.
+  this model both lists passed in full with coverage in the ``.ci/run`` of commit
+  ``c69338c`` (59 runs of the small build's list in ``make test-top`` and 105 of the large
+  build's list in ``make test-large``).
 - The ``sdl_mac`` unit testbench's cycle model was written with the RTL at hand, so it is
   not an independent model in the sense of the verification plan. The top-level arbiter
   model is independent.
@@ -105,8 +105,9 @@ Not yet tested
   These cases are shown by the random simulation twins.
 - ``make formal`` took 6 minutes 59 seconds on one core, one proof at a time, while
   other jobs used the other cores (368 s of it in the proofs and cover checks, 245 s of
-  those in the four new 2-bit runs). It now runs two proofs at a time by default, but it
-  has not been timed on two cores, so the aim of 8 minutes there is not yet shown.
+  those in the four new 2-bit runs). It now runs two proofs at a time by default, and in
+  the ``.ci/run`` of commit ``c69338c`` on six cores it took 194 s. It has not been timed on
+  two cores, so the aim of 8 minutes there is not yet shown.
 - ``rrx`` drives data and FCT frames and ``dll_reset``, but no broadcasts (space B, the
   broadcast holding buffer, ``bc_exit``), no fall of ``link_up`` and no received ACK, NACK
   or FULL words, which stay unproved. It proves the NACK request two cycles after an
@@ -122,7 +123,9 @@ Not yet tested
   models. On a netlist the RTL assertions, the link one-way probes and the multi-lane
   reset check are off, so the retry target tests and ``clean_counters`` cannot run there.
 - ``make test`` simulates the behavioural RAM models only. The RAM wrappers as synthesis
-  maps them are checked by ``make synth-ram-check``, which is not part of CI.
+  maps them, on models of the memory macros, are checked by ``make synth-ram-check``, which
+  ``.ci/run`` runs after ``make coverage`` (it passed on ``c69338c`` with 203,815 reads
+  checked).
 - m29 and m30 of the mutant table are shown equivalent by ``dv/mutants/prove_mgmt.sh``,
   which runs outside CI (about 5 minutes of eqy per row in the small build and 10 in the
   large one). The proofs were run again on the present ``sdl_mgmt``, after the slot table
