@@ -253,7 +253,8 @@ test name and seed. A watchdog fails a test that runs past its cycle limit
      - nothing lost or duplicated, every flip placed, and each direction has exactly as
        many retry episodes as bit flips
 
-The tests that fail are listed in ``dv/tests/cases/known_fail.list`` with their reason.
+A test that fails is listed in ``dv/tests/cases/known_fail.list`` with its reason. The
+list is empty.
 
 Multi-lane tests
 ~~~~~~~~~~~~~~~~
@@ -426,8 +427,9 @@ After the traffic has drained, each cable is checked against its offsets alone:
 - In ``lane_ppm`` every cable has moved at least two CC words. The run length is 7 beats
   of drift on the slowest cable (87,500 cycles at 80 ppm in the large build, 43,750 at
   160 ppm in the small build), because the first change needs 3 beats of error and each
-  later one 2 more. This makes ``lane_ppm`` the longest lane test in the large build,
-  about 83 s of simulator CPU time, against about 10 s in the small build.
+  later one 2 more. This makes ``lane_ppm`` the longest lane test in the large build. In
+  the ``.ci/run`` of commit ``c69338c`` it took 40 s in the large build and 4 s in the
+  small build, on the coverage binaries.
 
 Not yet covered
 ~~~~~~~~~~~~~~~
@@ -920,9 +922,9 @@ from that copy. The table gives the fault and the first error that the test repo
      - FAIL with 1 error: ``end b: LANE_LOS(0) cleared in the cycle of its event is 0,
        expected 1 to 1 (the event is kept)``
 
-``frame_counts`` runs seeds 63 to 67 in the large list. All five passed in the last
-``make coverage`` run of CI on the RTL that counts FRAMES_RESENT from the END words placed
-on the lanes, and they have left the known-failure list. On the RTL before, seed 63 read
+``frame_counts`` runs seeds 63 to 67 in the large list. All five passed in ``make
+coverage`` on the RTL that counts FRAMES_RESENT from the END words placed on the lanes,
+last in the ``.ci/run`` of commit ``c69338c``, and they have left the known-failure list. On the RTL before, seed 63 read
 207 against 197. The excess was not traced frame by frame in simulation. The cause found
 by reasoning, a frame whose first END was dropped at a mask change and was counted when
 its copy ended, is the case that the new count removes.
