@@ -28,6 +28,7 @@ The design is seven units on one core clock, plus one recovered receive clock pe
    vcb
    mac
    retry_model
+   implementation
    verification
    design_review
    known_issues
