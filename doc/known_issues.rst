@@ -63,8 +63,8 @@ Not yet tested
   not an independent model in the sense of the verification plan. The top-level arbiter
   model is independent.
 - Counter saturation cannot be reached in simulation, because the counters are 32 bits
-  wide and read-only and nothing presets them. ``sdl_mgmt_counter`` saturating is the one
-  uncovered line of ``sdl_mgmt``.
+  wide and read-only and nothing presets them. ``sdl_mgmt_counter`` saturating (lines 25
+  and 26) gives the two uncovered lines of ``sdl_mgmt``.
 - The same-cycle register rules are tested with loss-of-signal events only
   (``same_cycle``). The BW_LIMIT rule is stated at the internal ``frame_done`` input,
   which the ports do not show to the cycle, so it is not tested.
@@ -77,16 +77,19 @@ Not yet tested
   the cable drops. With every lane in the far end's mask, we expect its first start word
   and that frame's END to leave in one column, so no drop can fall between them. That
   form of the case was not tried.
-- Lines and branches reachable but never reached (``make coverage``): the initialization
-  timer of ``sdl_lane_fsm`` at its maximum, deskew FIFO overflow and the group timer limit
-  of ``sdl_mlane_rx`` (skew beyond 8 words), a CC column due while an ALIGN column holds it
-  back in ``sdl_mlane_tx``, a control word with a good comma and an unknown type character
-  in ``sdl_rrx_ident``, the END of an other-polarity frame outside an episode in
-  ``sdl_rrx_seq``, and a receive buffer overflow in ``sdl_vcb_fct`` and ``sdl_vcb_rx``
-  outside ``credit_violation``.
+- Lines and branches reachable but never reached in ``make coverage`` (the ``.ci/run`` of
+  commit ``c69338c``): the initialization timer of ``sdl_lane_fsm`` at its maximum, deskew
+  FIFO overflow and the group timer limit of ``sdl_mlane_rx`` (skew beyond 8 words), a
+  control word with a good comma and an unknown type character in ``sdl_rrx_ident``, and
+  the END of an other-polarity frame outside an episode in ``sdl_rrx_seq``.
 - Verilator 5.052 does not count an ``if`` arm that ends in ``return`` inside a function,
   so three such ranges are excluded from the coverage figures
-  (``dv/coverage/exclusions.tsv``).
+  (``dv/coverage/exclusions.tsv``). The rows name line numbers, and they do not span every
+  such arm. The arm of ``gap_after`` in ``sdl_rtx_out`` (lines 80 and 81), taken for every
+  ACK, NACK or FULL word placed in a beat, and the arms of ``sdl_rrx_seq`` for an
+  old-polarity END (line 83, whose END_REPEAT outcome is covered) and for a duplicate
+  (lines 97 and 98) are counted as not reached in the figures of ``c69338c``. The rows have
+  not been corrected, so the figures are slightly low.
 - The proofs of the retry path (``retry`` on ``sdl_rtx_frame`` with ``sdl_rtx_retry``,
   ``rrx`` on ``sdl_rrx``, ``make formal``) are bounded at 12 and 15 cycles at 3-bit
   numbers, which reach no wrap (about 24 cycles). At 2-bit numbers ``retry_wrap`` (D

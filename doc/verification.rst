@@ -2124,12 +2124,12 @@ aimed when the link monitor's aim hits the word, so random flips are not attribu
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-We ran every list of ``make test`` once on the coverage binaries, with the commands of
-``make coverage`` started suite by suite, and merged the data with
-``dv/coverage/report.py``. The large list ran in parts, shortest tests first, to keep to
-two simulations at a time. All 247 runs passed (57 small, 98 large, 90 unit tests and the
-two lane testbenches), and every one left its data file. Lines and branches of ``rtl/``
-per unit, after the exclusions above:
+The figures below are those of ``make coverage`` in the ``.ci/run`` of commit ``c69338c``,
+on a clean clone with six cores. Every list passed and every run left its data file: 59
+runs of ``small.list``, 105 of ``large.list``, the 22 cases of ``dll.list`` and the 24 of
+``mac.list`` in each build, and the two lane testbenches, 258 runs in all. Each of the six
+exclusion rows matched a point. Lines and branches of ``rtl/`` per unit, after the
+exclusions above:
 
 .. list-table::
    :header-rows: 1
@@ -2145,32 +2145,32 @@ per unit, after the exclusions above:
      - 133 of 134
      - 99.3
    * - ``sdl_mlane``
-     - 357 of 360
+     - 377 of 380
      - 99.2
-     - 87 of 90
-     - 96.7
+     - 100 of 102
+     - 98.0
    * - ``sdl_rtx``
-     - 576 of 576
-     - 100.0
-     - 170 of 170
-     - 100.0
+     - 625 of 626
+     - 99.8
+     - 185 of 186
+     - 99.5
    * - ``sdl_rrx``
-     - 388 of 395
-     - 98.2
-     - 88 of 88
-     - 100.0
+     - 391 of 399
+     - 98.0
+     - 91 of 94
+     - 96.8
    * - ``sdl_mac``
-     - 220 of 220
+     - 229 of 229
      - 100.0
      - 72 of 72
      - 100.0
    * - ``sdl_vcb``
-     - 391 of 401
-     - 97.5
-     - 136 of 140
-     - 97.1
+     - 382 of 382
+     - 100.0
+     - 128 of 128
+     - 100.0
    * - ``sdl_mgmt``
-     - 259 of 261
+     - 254 of 256
      - 99.2
      - 36 of 36
      - 100.0
@@ -2180,10 +2180,10 @@ per unit, after the exclusions above:
      - 16 of 16
      - 100.0
    * - total
-     - 2615 of 2637
-     - 99.2
-     - 738 of 746
-     - 98.9
+     - 2682 of 2696
+     - 99.5
+     - 761 of 768
+     - 99.1
 
 Hits per cover point, both directions summed:
 
@@ -2194,44 +2194,44 @@ Hits per cover point, both directions summed:
      - Small build
      - Large build
    * - ``dr10_credit_exhausted``
-     - 1673
-     - 1956
+     - 1682
+     - 1959
    * - ``dr1_align_error``
      - 4
-     - 31
+     - 28
    * - ``dr2_bc_backpressure``
      - 4
      - 11
    * - ``dr3_align_before_nack``
      - 0
-     - 34
+     - 100
    * - ``dr4_bc_during_resend``
-     - 342
-     - 499
+     - 354
+     - 1204
    * - ``dr6_cc_error``
      - 4
-     - 28
+     - 27
    * - ``dr7_late_error_max_frame``
      - 41
-     - 63
+     - 60
    * - ``dr8_bc_back_to_back``
-     - 6086
-     - 2213
+     - 6138
+     - 4144
    * - ``dr8_error_in_bc_resend``
      - 8
      - 8
    * - ``full_after_reconnect``
-     - 41
-     - 94
+     - 30
+     - 101
    * - ``lane_loss_in_frame``
-     - 48
-     - 76
+     - 70
+     - 135
    * - ``lost_nack``
-     - 0
-     - 0
+     - 5
+     - 5
    * - ``r2_1_outage_after_fresh_link``
-     - 15
-     - 25
+     - 1
+     - 1
    * - ``r2_2_stuck_rx_data``
      - 0
      - 4
@@ -2239,66 +2239,48 @@ Hits per cover point, both directions summed:
      - 1
      - 1
    * - ``r2_4_abort_in_data_frame``
-     - 236
-     - 632
+     - 229
+     - 897
    * - ``r2_4_lane_rejoin``
      - 0
-     - 0
+     - 891
    * - ``r2_5_bc_during_idle_frame``
-     - 1130
-     - 1083
+     - 1156
+     - 1092
    * - ``second_error_in_resend``
      - 5
-     - 14
+     - 12
    * - ``slot_boundary_in_frame``
-     - 1315
-     - 2218
+     - 1333
+     - 1945
    * - ``slot_cuts_frame``
-     - 1090
-     - 803
+     - 1099
+     - 501
 
-The binaries of this run were built before three bins got their present definitions, so
-their figures do not stand for them:
+Every bin is hit in at least one build, and ``dv/coverage/known_unhit.txt`` lists none.
+Of the three bins with no hit in the small build, ``r2_4_lane_rejoin`` needs a second lane,
+``r2_2_stuck_rx_data`` comes from ``stuck_lane``, which is in the large list only, and
+``dr3_align_before_nack`` was not reached with one lane.
 
-- ``lost_nack`` was then taken as a NACK whose polarity the far stream had not taken a
-  cable delay plus 400 cycles later. The NACK that ``sdl_rrx`` repeats at the next END
-  restores the episode well inside that time, which is why we take it that the bin never
-  fired. It now follows an aimed flip on a NACK, measured below.
-- ``r2_4_lane_rejoin`` also required the monitor to have seen link words on every lane,
-  which a rejoining lane has not yet sent at its ALIGN column, so it never fired either.
-  Its present form is measured below.
-- ``r2_1_outage_after_fresh_link`` also counted a far end whose lanes were still in the
-  handshake when the reset end sent its first frame, so its hits include ordinary
-  link-ups. The present form counts only lanes that go down after being up, measured below.
-
-We ran ``small.list`` and ``large.list`` again on coverage binaries of the present sources
-(``make -k test-top test-large`` with ``TEST_JOBS=6``, testbenches built with
-``--output-groups 8`` and ``-CFLAGS -O1``): 57 and 98 passed, and ``frame_counts`` failed
-as listed. The top-level suites alone give 99.3 % of lines and 98.6 % of branches of
-``rtl/``. The three bins measured in their present form for the first time:
-
-- ``lost_nack``: 5 hits in each build;
-- ``r2_4_lane_rejoin``: 718 hits in the large build, none in the small one (one lane);
-- ``r2_1_outage_after_fresh_link``: no hit in either build. ``dll_fresh_outage`` was
-  written for it afterwards and is in both lists. Run alone on coverage binaries of its
-  own commit, it hit the bin once in each build (seed 55 in the small build, 71 in the
-  large one).
-
-These lines and branches are reachable and were not reached. Each needs a new test:
+A second ``.ci/run`` of the same commit on two cores gave the same coverage report, and
+its ``build/coverage/uncovered.txt`` names 14 lines and 7 branches. Of those, these are
+reachable and were not reached, and each needs a new test:
 
 - ``sdl_lane_fsm``: the initialization timer held at its maximum, which needs
   INIT_TIMEOUT at its largest value and a handshake that never completes.
 - ``sdl_mlane_rx``: overflow of a lane's deskew FIFO and the group timer held at its limit,
   which need skew beyond 8 words.
-- ``sdl_mlane_tx``: a CC column that falls due while an ALIGN column holds it back.
 - ``sdl_rrx_ident``: a control word with a good comma and an unknown type character, or
   with K flags on its later characters.
 - ``sdl_rrx_seq``: the END of a frame of the other polarity outside an episode (a far end
   that changes polarity without a NACK).
-- ``sdl_vcb_fct`` and ``sdl_vcb_rx``: more words arriving on a VC than it announced, with
-  the receive buffer overflowing, the packet dropped and its EEP held back for room. These
-  need a far end that breaks the credit rule.
 - ``sdl_mgmt_counter``: a counter held at its maximum.
+
+The rest are ``if`` arms that end in ``return`` inside a function, which Verilator does not
+count (see `Exclusions`_), and which the exclusion rows do not span: ``gap_after`` in
+``sdl_rtx_out`` at lines 80 and 81, and ``end_verdict`` and ``seq_check`` in
+``sdl_rrx_seq`` at lines 83 and 97 to 98. The rows have not been corrected (see
+:doc:`known_issues`).
 
 Cost of coverage
 ~~~~~~~~~~~~~~~~
