@@ -17,9 +17,9 @@ The four targets of the requirements are measured by ``make test-large``. The fi
 are in the README and in :doc:`verification`.
 
 - Slot start is measured from the port and wire side only. The count of FCT frames that
-  stood in front of a slot start reached 3 (5 in the small build), against a worst case
-  of one or two per VC, because the FCT generator cannot be driven that far from the
-  ports.
+  stood in front of a slot start reached 4 (6 in the small build) on ``c69338c``, against
+  a worst case of one or two per VC, because the FCT generator cannot be driven that far
+  from the ports.
 - Of the seven blocks of the layout plan, ``sdl_lane`` (RTL of ``801aedb``), ``sdl_rrx``
   and ``sdl_rtx`` (both RTL of ``eeba19e``) have passed ``make pnr``. ``sdl_rtx`` has changed
   since by one flip-flop (the copy of the DLL reset register) and has not been laid out

@@ -627,15 +627,15 @@ Both targets are measured on the wire and at the ports, in the large build.
      - Limit
      - Make target
    * - Retry, worst of the 66 frame positions
-     - 439 cycles after the END, error in payload word 63
-     - 454 (357 + 33 + 64)
+     - 438 cycles after the END, error in payload word 64 and in the END
+     - 456 (359 + 33 + 64)
      - ``make test-large``
    * - Retry, worst of the 16 ALIGN and CC positions
-     - 434 cycles
-     - 454
+     - 437 cycles
+     - 456
      - ``make test-large``
    * - Broadcast, normal traffic
-     - 13 cycles
+     - 12 cycles
      - 49
      - ``make test-large``
    * - Broadcast, during a retry
@@ -647,7 +647,9 @@ Both targets are measured on the wire and at the ports, in the large build.
      - 49
      - ``make test-large``
 
-Every position is within its limit. The retry latency grows with the position of the
+The figures are from ``make coverage`` in a ``.ci/run`` of commit ``c69338c``, which
+measured all 82 retry positions. Every position is within its limit. The retry latency
+grows with the position of the
 error by about one frame time, because a later error sends the NACK later. With the B
 window full the port refuses further broadcasts, so an accepted broadcast never waits for
 an ACK.
@@ -1452,6 +1454,8 @@ cycle, so the frame seen there may already be one that the boundary cuts short.
 Results
 ~~~~~~~
 
+The figures are from ``make coverage`` in a ``.ci/run`` of commit ``c69338c``.
+
 .. list-table::
    :header-rows: 1
 
@@ -1469,19 +1473,19 @@ Results
      - ``qos_share_100m`` (``make test-large``)
    * - slot VC start after the boundary, ``slot_tick``
      - 49 cycles
-     - 13 cycles over 151 boundaries
+     - 12 cycles over 141 boundaries
      - ``qos_slot_tick`` (``make test-large``)
    * - slot VC start after the boundary, internal timer
      - 49 cycles
-     - 16 cycles over 85 boundaries
+     - 17 cycles over 141 boundaries
      - ``qos_slot_timer`` (``make test-large``)
    * - slot VC start after the boundary, small build, ``slot_tick`` and internal timer
      - 148 cycles
-     - 48 and 53 cycles over 99 and 453 boundaries
+     - 58 and 64 cycles over 99 and 462 boundaries
      - ``qos_slot_tick`` and ``qos_slot_timer`` (``make test-top``)
    * - one VC alone over the 100 m cable
      - none (the specification gives about 11 Gb/s)
-     - 1.30 payload words a cycle (13.0 Gb/s)
+     - 1.32 payload words a cycle (13.2 Gb/s)
      - ``qos_single_100m`` (``make test-large``)
 
 Limits of the check
@@ -1504,7 +1508,7 @@ Limits of the check
   the internal timer), and a VC whose frame may have been cut counts as possibly eligible
   only, because its refund timing is not visible outside.
 - The slot tests reach the boundary with end B saturating every VC towards end A, but at
-  most 3 FCTs (5 in the small build) were seen between a boundary and the slot VC's SDF,
+  most 4 FCTs (6 in the small build) were seen between a boundary and the slot VC's SDF,
   where the worst case is one waiting FCT per VC. The FCT generator offers one request at
   a time, so a larger pile-up cannot be forced from the ports.
 - The share is judged in payload words. With saturated VCs every frame carries 64 words,

@@ -65,7 +65,7 @@ OpenROAD flow scripts for `make synth`, and rumur for `make model`.
 
 ## Measured results
 
-The targets are the requirements' figures, measured in the large build by `make test-large`, run inside `make coverage` by `.ci/run` on commit 20738b9.
+The targets are the requirements' figures, measured in the large build by `make test-large`, run inside `make coverage` by `.ci/run` on commit c69338c. Commit 20738b9, whose RTL and testbench are the same, gave the same figures.
 
 | Figure | Measured | Target | Test |
 |---|---|---|---|
