@@ -2289,8 +2289,9 @@ count (see `Exclusions`_), and which the exclusion rows do not span: ``gap_after
 Cost of coverage
 ~~~~~~~~~~~~~~~~
 
-Measured on this machine while it ran other jobs (load average about 22 on 8 cores), so
-the CPU times are the figures to compare:
+These figures were recorded with commit ``0bb41b9``, when the lists were shorter than
+today. They were measured on this machine while it ran other jobs (load average about 22
+on 8 cores), so the CPU times are the figures to compare:
 
 .. list-table::
    :header-rows: 1
