@@ -1859,13 +1859,14 @@ unless:
    * - ``rrx``: ``p_delivery``, ``p_fct``, ``p_nack_time``
      - ``a_delivery``, ``a_fct``, ``a_nack_time`` in ``sdl_fv_rrx``
 
-Seeds 1, 2 and 3 pass, each in about 3 s. In each of them ``retry`` at 3-bit numbers
+Seeds 1, 2 and 3 pass, each in about 3 s. In ``make formal`` of the ``.ci/run`` of commit
+``c69338c``, in each of them ``retry`` at 3-bit numbers
 resent about 4,200 frames and 3,600 to 3,900 payload words, compared more than 200 of them
 with the tracked word and saw more than 200 NACKs arrive during a resend after a wrap. At
 2-bit numbers it resent about 1,700 frames, more than 1,500 of them after number 0 was
 taken again, and compared 179 to 201 words with the tracked word. ``rrx`` delivered
 24,000 to 27,000 words and 6,000 to 8,000 FCTs at 3-bit numbers, 19,000 to 22,000 words
-and 4,000 to 6,000 FCTs at 2-bit numbers, more than 13,000 words after a DLL reset at each
+and 4,100 to 6,200 FCTs at 2-bit numbers, more than 13,000 words after a DLL reset at each
 size, and checked the NACK time more than 400 times at each size. With the read address
 of the elastic buffer storage moved by one entry, the simulation stops on ``a_first_in_order``.
 
