@@ -840,9 +840,10 @@ Tests
        FAR_ACTIVE and FAR_DLL_FRESH clear
 
    * - ``pprot``
-     - the sweeps of ``registers`` (read-only, read-write with strobes, unmapped and
-       unaligned addresses) with each ``PPROT`` value from 1 to 7, a read in reset, then
-       the lanes started, a LINK_UP clear and light traffic, all with ``PPROT`` nonzero
+     - small build; the sweeps of ``registers`` (read-only, read-write with strobes,
+       unmapped and unaligned addresses) with each ``PPROT`` value from 1 to 7, a read in
+       reset, then the lanes started, a LINK_UP clear and light traffic, all with ``PPROT``
+       nonzero
      - every result as in ``registers``: the same read data and register values, PSLVERR
        exactly on unmapped and unaligned addresses, no wait state, the counters against
        the wire and cleared by writes
