@@ -41,8 +41,8 @@ listed in :doc:`known_issues`.
      - data loss
      - A broadcast is acknowledged only when it leaves the receive FIFO, which is as deep
        as the B window (4), so a slow sink holds back the far port.
-     - ``bc_stall`` (``make test-dll`` and ``make test-large``) and ``broadcast``
-       (``make test-top``, sinks ready 3 % of the time)
+     - ``bc_stall`` (``make test-dll``, ``make test-top`` and ``make test-large``) and
+       ``broadcast`` (``make test-top``, ``make test-large``, sinks ready 3 % of the time)
    * - DR-3
      - A lane dies in one direction in mid-frame. The far transmitter keeps the lane in
        its mask until it sees eight LOS words, the resend starts on the dead lane, and the
