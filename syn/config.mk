@@ -17,7 +17,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 # sdl_vcb has about 85,000 cells with eight VCs, past the 40,000 that one layout takes
 # whole. It is laid out with one VC and the large build's buffer sizes.
 ifeq ($(SDL_BLOCK),sdl_vcb)
-export VERILOG_TOP_PARAMS = CFG '{num_lanes:4,dp_words:2,num_vcs:1,retry_words:1024,rx_vc_words:512,tx_vc_words:256}
+export VERILOG_TOP_PARAMS = CFG '{num_lanes:4,dp_words:2,num_vcs:1,retry_words:1024,rx_vc_words:512,tx_vc_words:256,seq_w:7,d_window:63,desc_entries:64,b_window:4}
 endif
 
 # SOURCES
