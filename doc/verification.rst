@@ -1606,11 +1606,17 @@ D window is 1.
      - as ``rrx``
      - BMC, 16 cycles
      - no failure within 16 cycles
+   * - ``rrx_ext`` (``make formal-deep``, not in CI)
+     - as ``rrx``, with received ACK, NACK and FULL words, broadcasts and a free
+       ``link_up``
+     - see `Receive control words, broadcasts and link_up`_
+     - BMC, 18 cycles
+     - no failure within 18 cycles
 
 ``make formal-proofs`` also runs one cover check per harness and size (``deskew_cover``,
 ``eb_cover``, ``eb_two_clocks_cover``, ``mac_cover``, ``retry_cover``,
 ``retry_wrap_cover``, ``rrx_cover`` and ``rrx_wrap_cover``), and ``make formal-deep`` runs
-``retry_deep_cover``. Each fails unless the harness reaches its case under its rules: the
+``retry_deep_cover`` and ``rrx_ext_cover``. Each fails unless the harness reaches its case under its rules: the
 second tracked word leaving a full FIFO, a tracked entry leaving after the storage address
 has wrapped (step 50 with two clocks), a take of all the remaining credit, and for the
 retry path the cases listed with each proof below.
@@ -1765,6 +1771,76 @@ formal-deep`` is not part of CI. One run on one core (``FORMAL_JOBS=1``) took 14
 24 seconds, of which 719 s for ``retry_wrap_prove``, 137 s for ``retry_deep`` and 8 s for
 ``retry_deep_cover``.
 
+Receive control words, broadcasts and link_up
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rrx_ext`` and ``rrx_ext_cover`` run the ``rrx`` harness with its parameter ``EXTENDED``
+set, at 3-bit numbers. They are slower than the ``rrx`` pair and add cases that CI does
+not need on every landing, so ``make formal-deep`` runs them. With ``EXTENDED`` clear the
+new sender state is constant and the new inputs are unused, so the netlists of ``rrx`` and
+``rrx_wrap`` keep the latches and gates they had before (3,142 latches and 43,686 AND gates
+for ``rrx``).
+
+The harness adds three things to the sender and the line of `Receive delivery`_:
+
+- Received control words. In any cycle an ACK, NACK or FULL of the other direction may
+  take the place of the sender's word, with a free parameter field and a free CRC-8. The
+  numbers above the harness width are zero and the low byte of FULL is zero, as on the
+  line. The harness decides whether the CRC-8 is good with its own copy of the rule in
+  :doc:`specification` ("Control words").
+- Broadcasts. The sender opens an SBF frame (SBF, 2 payload words, END) between frames or
+  inside a data frame, never inside an FCT or idle frame. It keeps at most 4 broadcasts
+  unacknowledged, numbered in space B with the current polarity, and after a NACK of the
+  other polarity or a rewind it resends every unacknowledged broadcast. Each payload word
+  carries the broadcast index, its position and the epoch bit, the channel carries the
+  index and the epoch bit, and the delayed flag is the low bit of the index. An idle frame
+  carries the last B number sent and waits until no broadcast is left to resend. The
+  receive FIFO of the port is a count, and ``bc_exit`` is free while it holds a broadcast.
+  ACKs of space B go back through a one-word slot of their own, like those of space D.
+- ``link_up`` is free in every cycle, and words keep arriving while it is low.
+
+The line of ``rrx_ext`` loses no word and shows every fault as an error word, an END with a
+wrong CRC or a control word with a wrong CRC-8. An SBF and an SDF with equal parameter
+fields (channel 0, number 0, polarity 0 and VC 0, number 0, polarity 0) start the same
+CRC-16. With silent loss the proof found two traces in which payload of one kind was taken
+as the other: a lost SBF inside a data frame, and a lost abort ALIGN and SDF behind an open
+broadcast. A real line reports a lost word as an error word, from the 8b/10b decoder or the
+deskew FIFO (see :doc:`mlane`), so we keep silent loss in ``rrx`` and ``rrx_wrap`` only.
+
+The properties, from :doc:`rrx` ("Word identification", "ACK and NACK requests", "Reset
+and link events", "Latency" and "Events") and :doc:`specification` ("Retry"), are these:
+
+- a good ACK or NACK word comes out on ``ack_rx`` or ``nack_rx`` one cycle later with its
+  space and number, or its polarity and number, and neither pulses for anything else
+  (``p_ack_rx``, ``p_nack_rx``). ``full_rx`` pulses exactly one cycle after each good FULL
+  (``p_full_rx``);
+- from the second cycle after a good FULL, ``ack_req.d_pending`` and ``b_pending`` stay set
+  until an ACK of their space is sent, unless a DLL reset comes first (``p_full_ack``);
+- an ACK, NACK or FULL with a bad CRC-8 that reaches ``sdl_rrx`` while no retry episode is
+  under way sets ``ack_req.nack_pending`` two cycles later, as an error word does
+  (``p_crc8_nack``);
+- every broadcast on ``bc_rx`` is the next broadcast of the stream since the last reset or
+  DLL reset, with its channel, delayed flag and both payload words in place, so each is
+  delivered at most once and in order (``p_broadcast``). ``p_delivery`` and ``p_fct``
+  keep holding with broadcasts nested in data frames, and with control words anywhere;
+- an END that follows a fall of ``link_up`` before any SDF, SFCT, SIF or SBF finds no
+  frame open, so two cycles later ``ev.ev_frame_err`` counts it and ``ev.ev_frame_ok`` is
+  zero (``p_cut_end``);
+- a fall of ``link_up`` in a cycle without a word, ``link_restart`` or ``dll_reset`` gives
+  no error event and starts no episode (``p_fall_quiet``).
+
+``p_delivery`` also covers what a fall must not clear. If it cleared the last accepted
+numbers or committed rows, a resent frame would be delivered twice or a frame would be
+skipped.
+
+``rrx_ext_cover`` reaches, within 16 cycles, each of ``ack_rx``, ``nack_rx`` and
+``full_rx`` (step 3), the CRC-8 NACK case and an ACK of each space sent while a FULL is
+owed (step 4), the ``p_cut_end`` and ``p_fall_quiet`` cases (step 5), a data frame with a
+nested control word accepted and a delivery after a fall of ``link_up`` (step 7), a
+broadcast delivered (step 8), a data frame with a nested broadcast accepted (step 10), a
+broadcast released by an ACK of space B (step 11) and a broadcast delivered after the
+sender has taken a NACK and resent (step 13).
+
 Harness rules
 ~~~~~~~~~~~~~
 
@@ -1798,7 +1874,8 @@ Every harness holds reset in the first cycle and may assert it again at any time
   has been loaded at least once, or numbers outside the window, which the unit must
   ignore, with either polarity on a NACK.
 - ``rrx``: the rules of the sender and the line are given under `Receive delivery`_.
-  ``link_up`` is held high and ``bc_exit`` low, and ``dll_reset`` is free.
+  ``link_up`` is held high and ``bc_exit`` low, and ``dll_reset`` is free. ``rrx_ext``
+  adds the rules under `Receive control words, broadcasts and link_up`_.
 
 The ``eb`` inductions also prove invariants that tie the harness counts to the pointers
 inside ``sdl_lane_eb``: the counts match the binary pointers, the Gray pointers match the
@@ -1853,6 +1930,10 @@ unless:
      - ``a_`` assertions of the same names in ``sdl_fv_retry``
    * - ``rrx``: ``p_delivery``, ``p_fct``, ``p_nack_time``
      - ``a_delivery``, ``a_fct``, ``a_nack_time`` in ``sdl_fv_rrx``
+   * - ``rrx_ext``: ``p_ack_rx``, ``p_nack_rx``, ``p_full_rx``, ``p_full_ack``,
+       ``p_crc8_nack``, ``p_broadcast``, ``p_cut_end``, ``p_fall_quiet``
+     - ``a_`` assertions of the same names in ``sdl_fv_rrx``, written but not run, because
+       ``make formal-sim`` builds the harness with ``EXTENDED`` clear
 
 Seeds 1, 2 and 3 pass, each in about 3 s. In each of them ``retry`` at 3-bit numbers
 resent about 4,200 frames and 3,600 to 3,900 payload words, compared more than 200 of them
@@ -1933,6 +2014,36 @@ which ``make formal`` also counts as a failure.
    * - ``rrx``
      - ``sdl_rrx_hold``: ``dll_reset`` leaves the pointers of the holding buffer
      - fails ``p_delivery`` at step 7
+   * - ``rrx_ext``
+     - ``sdl_rrx_ident``: every good ACK is passed as one of space D
+     - fails ``p_ack_rx`` at step 3
+   * - ``rrx_ext``
+     - ``sdl_rrx_ident``: the polarity of a good NACK is passed inverted
+     - fails ``p_nack_rx`` at step 3
+   * - ``rrx_ext``
+     - ``sdl_rrx_ident``: FULL is passed without its CRC-8 check
+     - fails ``p_full_rx`` at step 3
+   * - ``rrx_ext``
+     - ``sdl_rrx_seq``: a good FULL forces only the ACK of space D
+     - fails ``p_full_ack`` at step 4
+   * - ``rrx_ext``
+     - ``sdl_rrx_seq``: a CRC-8 error is counted but is no error of the retry episode
+     - fails ``p_crc8_nack`` at step 4
+   * - ``rrx_ext``
+     - ``sdl_rrx_bc_hold``: every broadcast END commits its entry, accepted or not
+     - fails ``p_broadcast`` at step 11
+   * - ``rrx_ext``
+     - ``sdl_rrx_ident``: a fall of ``link_up`` closes no frame
+     - fails ``p_cut_end`` at step 5
+   * - ``rrx_ext``
+     - ``sdl_rrx_ident``: a fall of ``link_up`` counts as a ``link_restart``
+     - fails ``p_fall_quiet`` at step 5
+   * - ``rrx_ext_cover``
+     - ``sdl_rrx_frame``: the words of a nested broadcast enter the CRC-16 of the data frame
+       around it
+     - ``c_broadcast_nested`` unreached within 16 cycles (223 s), so the cover check fails.
+       The safety properties cannot see this fault, because the data frame is only
+       rejected and resent
 
 The ``retry`` harness with a model of the frame builder was replaced by the one above.
 Two of its faults (the rewind and the word fetch) were run again on the new harness, with
@@ -1965,8 +2076,13 @@ Limits of the proofs
   not set, and compares the low 16 bits and K flags of each resent payload word.
 - ``retry`` watches the main words at the beat assembly, so the output stage, broadcast
   nesting and ``sdl_rtx_bcast`` are not part of it. ``rrx`` leaves out broadcasts, a fall
-  of ``link_up`` and received ACK, NACK and FULL words (see `Receive delivery`_), and the
-  last cycle of the NACK path, in ``sdl_rtx``, is measured by a test and not proved.
+  of ``link_up`` and received ACK, NACK and FULL words (see `Receive delivery`_). Those are
+  proved by ``rrx_ext`` in ``make formal-deep`` only, bounded at 18 cycles, on a line
+  without silent word loss, at one word per cycle and with no broadcast nested in an FCT
+  frame. The last cycle of the NACK path, in ``sdl_rtx``, is measured by a test and not
+  proved.
+- The simulation twins of the ``rrx_ext`` properties are written in ``sdl_fv_rrx``, but
+  ``make formal-sim`` runs the harness with ``EXTENDED`` clear, so they are not run.
 - The clock model of ``eb_two_clocks`` moves a pointer copy through the synchronizers
   as a whole word, so it says nothing about metastability or skew between bits, which the
   Gray code is there for. ``eb`` proves the same properties with one clock.

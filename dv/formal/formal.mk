@@ -8,7 +8,7 @@
 # Proofs run FORMAL_JOBS at a time, the longest first.
 FORMAL_PROOFS := retry_wrap rrx_wrap rrx_wrap_cover rrx retry deskew eb eb_two_clocks mac \
   deskew_cover eb_cover eb_two_clocks_cover mac_cover retry_cover retry_wrap_cover rrx_cover
-FORMAL_DEEP_PROOFS := retry_wrap_prove retry_deep retry_deep_cover
+FORMAL_DEEP_PROOFS := retry_wrap_prove retry_deep rrx_ext rrx_ext_cover retry_deep_cover
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_SIM_SEEDS := 1 2 3
