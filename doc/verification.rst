@@ -1769,7 +1769,13 @@ twins 6 minutes 59 seconds. That is 368 s of proofs, so on two cores we expect t
 to take about 3 minutes, but ``make formal`` has not been timed on two cores. ``make
 formal-deep`` is not part of CI. One run on one core (``FORMAL_JOBS=1``) took 14 minutes
 24 seconds, of which 719 s for ``retry_wrap_prove``, 137 s for ``retry_deep`` and 8 s for
-``retry_deep_cover``.
+``retry_deep_cover``. With ``rrx_ext`` and ``rrx_ext_cover`` added, a second run on one core
+(``taskset``, ``FORMAL_JOBS=1``, ``JOBS=1``) while other jobs loaded the other cores took
+20 minutes 39 seconds: 811 s for ``retry_wrap_prove``, 196 s for ``retry_deep``, 200 s for
+``rrx_ext``, 22 s for ``rrx_ext_cover`` and 10 s for ``retry_deep_cover``. That run came
+before ``make formal-deep-sim`` was added to the target. In ``rrx_ext`` each cycle of depth
+takes about twice the one before (steps 15 to 17 took 21, 49 and 100 s), so 20 cycles would
+take about 15 minutes.
 
 Receive control words, broadcasts and link_up
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1932,8 +1938,8 @@ unless:
      - ``a_delivery``, ``a_fct``, ``a_nack_time`` in ``sdl_fv_rrx``
    * - ``rrx_ext``: ``p_ack_rx``, ``p_nack_rx``, ``p_full_rx``, ``p_full_ack``,
        ``p_crc8_nack``, ``p_broadcast``, ``p_cut_end``, ``p_fall_quiet``
-     - ``a_`` assertions of the same names in ``sdl_fv_rrx``, written but not run, because
-       ``make formal-sim`` builds the harness with ``EXTENDED`` clear
+     - ``a_`` assertions of the same names in ``sdl_fv_rrx``, run by
+       ``make formal-deep-sim`` (below)
 
 Seeds 1, 2 and 3 pass, each in about 3 s. In each of them ``retry`` at 3-bit numbers
 resent about 4,200 frames and 3,600 to 3,900 payload words, compared more than 200 of them
@@ -1944,6 +1950,21 @@ taken again, and compared 179 to 201 words with the tracked word. ``rrx`` delive
 and 4,000 to 6,000 FCTs at 2-bit numbers, more than 13,000 words after a DLL reset at each
 size, and checked the NACK time more than 400 times at each size. With the read address
 of the elastic buffer storage moved by one entry, the simulation stops on ``a_first_in_order``.
+
+``make formal-deep-sim``, which ``make formal-deep`` runs first, builds the ``rrx`` harness
+with ``EXTENDED`` set at both sizes into a testbench of its own
+(``dv/formal/sdl_fv_rrx_sim.sv``) and runs it for 200,000 cycles with the same seeds. The
+stimulus of ``formal-sim`` is kept, with no lost words, and adds a control word in one cycle
+of ten (one in eight of them with a random CRC-8), a broadcast request in one of six,
+``bc_exit`` in one of three and a fall of ``link_up`` about every 800 cycles, up again after
+about 20. A run fails unless each size saw at least 50 of each case: ACK, NACK and FULL
+passed on, an ACK sent while a FULL was owed, the CRC-8 NACK time, a broadcast delivered,
+a data frame with a nested broadcast accepted, a cut END, a quiet fall and a delivered
+word. Seeds 1, 2 and 3 pass. Each checked more than 8,000 ACKs, 4,000 NACKs and FULLs, 1,800
+CRC-8 NACK times, 8,000 broadcasts, 2,400 data frames with a nested broadcast, 110 cut ENDs
+and 55 quiet falls at each size. The build and the three runs took 33 s on one core. On a
+copy of ``rtl/`` where a fall of ``link_up`` closes no frame, seed 1 stops on ``a_cut_end``
+after about 1,100 cycles.
 
 Faults that the proofs catch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2081,8 +2102,8 @@ Limits of the proofs
   without silent word loss, at one word per cycle and with no broadcast nested in an FCT
   frame. The last cycle of the NACK path, in ``sdl_rtx``, is measured by a test and not
   proved.
-- The simulation twins of the ``rrx_ext`` properties are written in ``sdl_fv_rrx``, but
-  ``make formal-sim`` runs the harness with ``EXTENDED`` clear, so they are not run.
+- The simulation twins of the ``rrx_ext`` properties run in ``make formal-deep-sim``, which
+  is part of ``make formal-deep`` and not of CI.
 - The clock model of ``eb_two_clocks`` moves a pointer copy through the synchronizers
   as a whole word, so it says nothing about metastability or skew between bits, which the
   Gray code is there for. ``eb`` proves the same properties with one clock.

@@ -14,7 +14,7 @@ FORMAL_JOBS ?= $(JOBS)
 FORMAL_SIM_SEEDS := 1 2 3
 SBY ?= sby
 
-.PHONY: formal formal-guards formal-proofs formal-deep formal-sim
+.PHONY: formal formal-guards formal-proofs formal-deep formal-sim formal-deep-sim
 
 formal: formal-guards formal-proofs formal-sim
 
@@ -39,8 +39,23 @@ formal_run = mkdir -p $(FORMAL_DIR); \
 formal-proofs: formal-guards
 	@$(call formal_run,$(FORMAL_PROOFS))
 
-formal-deep: formal-guards
+formal-deep: formal-guards formal-deep-sim
 	@$(call formal_run,$(FORMAL_DEEP_PROOFS))
+
+# The simulation twins of rrx_ext, on the receive harness with control words, broadcasts and
+# link_up.
+$(BUILD)/tb_formal_deep/Vsdl_fv_rrx_sim: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/formal/sdl_fv_rrx*.sv)
+	@mkdir -p $(BUILD)/tb_formal_deep
+	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb_formal_deep -F $(RTL_F) dv/formal/sdl_fv_rrx.sv \
+	  dv/formal/sdl_fv_rrx_sim.sv --top-module sdl_fv_rrx_sim -o Vsdl_fv_rrx_sim \
+	  > $(BUILD)/tb_formal_deep/build.log 2>&1 || (tail -40 $(BUILD)/tb_formal_deep/build.log; exit 1)
+
+formal-deep-sim: $(BUILD)/tb_formal_deep/Vsdl_fv_rrx_sim
+	@for s in $(FORMAL_SIM_SEEDS); do \
+	  $(BUILD)/tb_formal_deep/Vsdl_fv_rrx_sim +SEED=$$s > $(BUILD)/tb_formal_deep/run_$$s.log 2>&1; \
+	  grep "^receive\|^PASS\|^FAIL\|Error" $(BUILD)/tb_formal_deep/run_$$s.log; \
+	  grep -q "^PASS sdl_fv_rrx_sim" $(BUILD)/tb_formal_deep/run_$$s.log || exit 1; \
+	done
 
 # The harnesses again in Verilator with random stimulus, which runs the simulation twins of
 # the proof properties and the RTL assertions.

@@ -30,7 +30,7 @@ module sdl_fv_rrx
     input logic       new_frame_request,
     input logic       idle_frame_request,
     input logic       corrupt,             // the word arrives as an error word
-    input logic       lose,                // the word never arrives
+    input logic       lose,                // the word never arrives, without EXTENDED only
     input logic       bad_crc,             // an END arrives with a wrong CRC
     input logic       link_restart,
     input logic       rewind_request,      // resend from the oldest frame held, as at a mask change
@@ -223,10 +223,10 @@ module sdl_fv_rrx
     return remainder;
   endfunction
 
-  sdl_cw_e   control_type;
+  sdl_cw_e         control_type;
   logic      [7:0] control_low;  // parameter bits 7 to 0
-  sdl_word_t control_word;
-  logic      control_crc_ok;
+  sdl_word_t       control_word;
+  logic            control_crc_ok;
 
   always_comb begin
     unique case (control_kind)
@@ -254,7 +254,7 @@ module sdl_fv_rrx
   // broadcast words, would let the payload of one frame pass as the other's. A real line
   // reports a lost word as an error word.
   assign rx_valid[0] = (sent || control_now) && (EXTENDED || !lose);
-  assign rx_err[0]   = corrupt;
+  assign rx_err[0] = corrupt;
   assign link_up_line = EXTENDED ? link_up : 1'b1;
 
   // UNIT UNDER TEST
@@ -322,8 +322,8 @@ module sdl_fv_rrx
   logic nack_arrives;
   logic ack_b_arrives;
 
-  assign ack_arrives  = ack_flight_q && ack_deliver;
-  assign nack_arrives = nack_flight_q && nack_deliver;
+  assign ack_arrives   = ack_flight_q && ack_deliver;
+  assign nack_arrives  = nack_flight_q && nack_deliver;
   assign ack_b_arrives = ack_b_flight_q && ack_b_deliver;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -480,14 +480,14 @@ module sdl_fv_rrx
         b_position_q <= '0;
         b_crc_q <= '0;
       end else if (dll_reset) begin
-        b_base_q <= '0;
-        b_next_q <= '0;
+        b_base_q   <= '0;
+        b_next_q   <= '0;
         b_cursor_q <= '0;
-        b_open_q <= 1'b0;
+        b_open_q   <= 1'b0;
       end else if (nack_flips || rewind_request) begin
-        b_base_q <= b_base_next;
+        b_base_q   <= b_base_next;
         b_cursor_q <= b_base_next;
-        b_open_q <= 1'b0;
+        b_open_q   <= 1'b0;
       end else begin
         b_base_q <= b_base_next;
         if (!b_open_q && !(sent && send_kind == SEND_BC_START)
@@ -584,12 +584,15 @@ module sdl_fv_rrx
   // BROADCAST DELIVERY
   // Broadcasts leave in the order of their numbers, from broadcast 0 of the link, each once.
   // The receive FIFO of the port is a count, and an exit comes only while it holds one.
-  index_t       b_index_q;
-  logic         bc_ok;
-  logic   [2:0] bc_fifo_q;
+  index_t        b_index_q;
+  logic   [63:0] bc_expected_data;
+  logic          bc_ok;
+  logic   [ 2:0] bc_fifo_q;
 
+  assign bc_expected_data[31:0] = bc_stamp(b_index_q, 1'b0);
+  assign bc_expected_data[63:32] = bc_stamp(b_index_q, 1'b1);
   assign bc_ok = bc_rx.channel == CHANNEL_W'({epoch_q, b_index_q}) && bc_rx.delayed == b_index_q[0]
-      && bc_rx.data == {bc_stamp(b_index_q, 1'b1), bc_stamp(b_index_q, 1'b0)};
+      && bc_rx.data == bc_expected_data;
   assign bc_exit = EXTENDED && bc_exit_request && bc_fifo_q != '0 && !dll_reset;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -752,10 +755,11 @@ module sdl_fv_rrx
   logic nested_control_end_q2;
   logic nested_bc_end_q1;
   logic nested_bc_end_q2;
+  logic data_open;
   logic data_end_on_line;
 
-  assign data_end_on_line = end_on_line && send_kind == SEND_END && !is_fct(s_cursor_q)
-      && s_in_frame_q;
+  assign data_open = s_in_frame_q && !is_fct(s_cursor_q);
+  assign data_end_on_line = end_on_line && send_kind == SEND_END && data_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -781,8 +785,8 @@ module sdl_fv_rrx
       if (sent && send_kind == SEND_START) begin
         nested_control_q <= 1'b0;
         nested_bc_q <= 1'b0;
-      end else if (s_in_frame_q && !is_fct(s_cursor_q)) begin
-        if (control_seen && control_crc_ok) begin
+      end else if (data_open) begin
+        if (control_good) begin
           nested_control_q <= 1'b1;
         end
         if (sent && send_kind == SEND_BC_START) begin
