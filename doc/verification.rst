@@ -1821,7 +1821,9 @@ and link events", "Latency" and "Events") and :doc:`specification` ("Retry"), ar
   (``p_ack_rx``, ``p_nack_rx``). ``full_rx`` pulses exactly one cycle after each good FULL
   (``p_full_rx``);
 - from the second cycle after a good FULL, ``ack_req.d_pending`` and ``b_pending`` stay set
-  until an ACK of their space is sent, unless a DLL reset comes first (``p_full_ack``);
+  until an ACK of their space is sent, unless a DLL reset comes first (``p_full_ack``).
+  :doc:`rrx` gives no cycle count for this step, so we take the two cycles of the NACK
+  request, which passes through the same two stages;
 - an ACK, NACK or FULL with a bad CRC-8 that reaches ``sdl_rrx`` while no retry episode is
   under way sets ``ack_req.nack_pending`` two cycles later, as an error word does
   (``p_crc8_nack``);
@@ -2062,9 +2064,13 @@ which ``make formal`` also counts as a failure.
    * - ``rrx_ext_cover``
      - ``sdl_rrx_frame``: the words of a nested broadcast enter the CRC-16 of the data frame
        around it
-     - ``c_broadcast_nested`` unreached within 16 cycles (223 s), so the cover check fails.
+     - ``c_broadcast_nested`` unreached within 16 cycles (154 s), so the cover check fails.
        The safety properties cannot see this fault, because the data frame is only
        rejected and resent
+
+The ``rrx_ext`` and ``rrx_ext_cover`` rows were run on the harness as committed, at the
+depths of ``make formal-deep``, and each run took 8 to 12 s on one core apart from the
+cover check.
 
 The ``retry`` harness with a model of the frame builder was replaced by the one above.
 Two of its faults (the rewind and the word fetch) were run again on the new harness, with
