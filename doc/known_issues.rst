@@ -109,16 +109,16 @@ Not yet tested
   has not been timed on two cores, so the aim of 8 minutes there is not yet shown.
 - ``rrx`` in ``make formal`` drives data and FCT frames and ``dll_reset`` only. Received
   ACK, NACK and FULL words, broadcasts and a fall of ``link_up`` are proved by ``rrx_ext``
-  in ``make formal-deep``, outside CI, bounded at 18 cycles, on a line that loses no
-  word silently, at one word per cycle and with no broadcast nested in an FCT frame. Their
-  simulation twins run in ``make formal-deep-sim``, also outside CI. The proof harness
-  showed a weakness of the protocol itself: an SBF and an SDF with equal parameter fields
-  start the same CRC-16, so words lost without an error word (an SBF inside a data frame,
-  or broadcast words) let broadcast payload pass as data payload or the reverse. The
-  multi-lane layer reports a lost word as an error word, so the case needs a word loss
-  that neither the 8b/10b decoder nor the deskew FIFO reports. ``rrx`` proves the NACK
-  request two cycles after an error word. The third cycle, the NACK word loaded by
-  ``sdl_rtx``, is checked by ``retry_timing`` of ``make test-dll``, not proved.
+  in ``make formal-deep``, outside CI, bounded at 18 cycles, on a line that loses no word
+  silently and at one word per cycle. Their simulation twins run in
+  ``make formal-deep-sim``, also outside CI. The proof harness showed a weakness of the protocol
+  itself: an SBF and an SDF with equal parameter fields start the same CRC-16, so words
+  lost without an error word (an SBF inside a data frame, or broadcast words) let
+  broadcast payload pass as data payload or the reverse. The multi-lane layer reports a
+  lost word as an error word, so the case needs a word loss that neither the 8b/10b
+  decoder nor the deskew FIFO reports. ``rrx`` proves the NACK request two cycles after an
+  error word. The third cycle, the NACK word loaded by ``sdl_rtx``, is checked by
+  ``retry_timing`` of ``make test-dll``, not proved.
 - The two-clock elastic buffer proof assumes equal clock frequencies and moves the
   synchronized pointers as whole words, so it covers neither a frequency offset nor bit
   skew.

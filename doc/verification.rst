@@ -1773,9 +1773,11 @@ formal-deep`` is not part of CI. One run on one core (``FORMAL_JOBS=1``) took 14
 (``taskset``, ``FORMAL_JOBS=1``, ``JOBS=1``) while other jobs loaded the other cores took
 20 minutes 39 seconds: 811 s for ``retry_wrap_prove``, 196 s for ``retry_deep``, 200 s for
 ``rrx_ext``, 22 s for ``rrx_ext_cover`` and 10 s for ``retry_deep_cover``. That run came
-before ``make formal-deep-sim`` was added to the target. In ``rrx_ext`` each cycle of depth
-takes about twice the one before (steps 15 to 17 took 21, 49 and 100 s), so 20 cycles would
-take about 15 minutes.
+before ``make formal-deep-sim`` was added to the target and before the harness nested
+broadcasts in FCT frames. On the present harness ``rrx_ext`` took 151 s and
+``rrx_ext_cover`` 13 s, each alone on one core. In ``rrx_ext`` each cycle of depth takes
+about twice the one before (steps 15 to 17 took 17, 36 and 65 s), so 20 cycles would take
+about 10 minutes.
 
 Receive control words, broadcasts and link_up
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1795,7 +1797,8 @@ The harness adds three things to the sender and the line of `Receive delivery`_:
   line. The harness decides whether the CRC-8 is good with its own copy of the rule in
   :doc:`specification` ("Control words").
 - Broadcasts. The sender opens an SBF frame (SBF, 2 payload words, END) between frames or
-  inside a data frame, never inside an FCT or idle frame. It keeps at most 4 broadcasts
+  inside a data or FCT frame, never inside an idle frame. ``sdl_rtx`` nests broadcasts in
+  data frames only, but the specification allows both, so the receiver must take both. It keeps at most 4 broadcasts
   unacknowledged, numbered in space B with the current polarity, and after a NACK of the
   other polarity or a rewind it resends every unacknowledged broadcast. Each payload word
   carries the broadcast index, its position and the epoch bit, the channel carries the
@@ -1845,7 +1848,8 @@ skipped.
 ``full_rx`` (step 3), the CRC-8 NACK case and an ACK of each space sent while a FULL is
 owed (step 4), the ``p_cut_end`` and ``p_fall_quiet`` cases (step 5), a data frame with a
 nested control word accepted and a delivery after a fall of ``link_up`` (step 7), a
-broadcast delivered (step 8), a data frame with a nested broadcast accepted (step 10), a
+broadcast delivered (step 8), an FCT with a nested broadcast delivered (step 9), a data
+frame with a nested broadcast accepted (step 10), a
 broadcast released by an ACK of space B (step 11) and a broadcast delivered after the
 sender has taken a NACK and resent (step 13).
 
@@ -1963,8 +1967,8 @@ about 20. A run fails unless each size saw at least 50 of each case: ACK, NACK a
 passed on, an ACK sent while a FULL was owed, the CRC-8 NACK time, a broadcast delivered,
 a data frame with a nested broadcast accepted, a cut END, a quiet fall and a delivered
 word. Seeds 1, 2 and 3 pass. Each checked more than 8,000 ACKs, 4,000 NACKs and FULLs, 1,800
-CRC-8 NACK times, 8,000 broadcasts, 2,400 data frames with a nested broadcast, 110 cut ENDs
-and 55 quiet falls at each size. The build and the three runs took 33 s on one core. On a
+CRC-8 NACK times, 8,000 broadcasts, 2,600 data frames with a nested broadcast, 130 cut ENDs
+and 55 quiet falls at each size. The build and the three runs took 34 s on one core. On a
 copy of ``rtl/`` where a fall of ``link_up`` closes no frame, seed 1 stops on ``a_cut_end``
 after about 1,100 cycles.
 
@@ -2105,8 +2109,7 @@ Limits of the proofs
   nesting and ``sdl_rtx_bcast`` are not part of it. ``rrx`` leaves out broadcasts, a fall
   of ``link_up`` and received ACK, NACK and FULL words (see `Receive delivery`_). Those are
   proved by ``rrx_ext`` in ``make formal-deep`` only, bounded at 18 cycles, on a line
-  without silent word loss, at one word per cycle and with no broadcast nested in an FCT
-  frame. The last cycle of the NACK path, in ``sdl_rtx``, is measured by a test and not
+  without silent word loss and at one word per cycle. The last cycle of the NACK path, in ``sdl_rtx``, is measured by a test and not
   proved.
 - The simulation twins of the ``rrx_ext`` properties run in ``make formal-deep-sim``, which
   is part of ``make formal-deep`` and not of CI.

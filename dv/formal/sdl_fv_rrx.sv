@@ -204,8 +204,8 @@ module sdl_fv_rrx
     end
   end
 
-  // A broadcast may open between frames or inside a data frame, never inside an FCT or idle frame.
-  assign bc_room = !s_idle_open_q && !(s_in_frame_q && is_fct(s_cursor_q));
+  // A broadcast may open between frames or inside a data or FCT frame, never inside an idle frame.
+  assign bc_room = !s_idle_open_q;
 
   assign control_now = EXTENDED && control_request;
   assign sent = send_request && send_kind != SEND_NONE && !control_now && !nack_flips
@@ -750,16 +750,20 @@ module sdl_fv_rrx
   logic reset_seen_q;
   logic fall_seen_q;
   logic nested_control_q;  // the open data frame has a control word nested
-  logic nested_bc_q;  // the open data frame has a broadcast nested
+  logic nested_bc_q;  // the open data or FCT frame has a broadcast nested
   logic nested_control_end_q1;
   logic nested_control_end_q2;
   logic nested_bc_end_q1;
   logic nested_bc_end_q2;
+  logic nested_fct_bc_end_q1;
+  logic nested_fct_bc_end_q2;
   logic data_open;
   logic data_end_on_line;
+  logic fct_end_on_line;
 
   assign data_open = s_in_frame_q && !is_fct(s_cursor_q);
   assign data_end_on_line = end_on_line && send_kind == SEND_END && data_open;
+  assign fct_end_on_line = end_on_line && send_kind == SEND_END && s_in_frame_q && !data_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -772,6 +776,8 @@ module sdl_fv_rrx
       nested_control_end_q2 <= 1'b0;
       nested_bc_end_q1 <= 1'b0;
       nested_bc_end_q2 <= 1'b0;
+      nested_fct_bc_end_q1 <= 1'b0;
+      nested_fct_bc_end_q2 <= 1'b0;
     end else begin
       if (nack_flips) begin
         nack_seen_q <= 1'b1;
@@ -785,11 +791,11 @@ module sdl_fv_rrx
       if (sent && send_kind == SEND_START) begin
         nested_control_q <= 1'b0;
         nested_bc_q <= 1'b0;
-      end else if (data_open) begin
-        if (control_good) begin
+      end else begin
+        if (data_open && control_good) begin
           nested_control_q <= 1'b1;
         end
-        if (sent && send_kind == SEND_BC_START) begin
+        if (s_in_frame_q && sent && send_kind == SEND_BC_START) begin
           nested_bc_q <= 1'b1;
         end
       end
@@ -797,6 +803,8 @@ module sdl_fv_rrx
       nested_control_end_q2 <= nested_control_end_q1;
       nested_bc_end_q1 <= data_end_on_line && nested_bc_q;
       nested_bc_end_q2 <= nested_bc_end_q1;
+      nested_fct_bc_end_q1 <= fct_end_on_line && nested_bc_q;
+      nested_fct_bc_end_q2 <= nested_fct_bc_end_q1;
     end
   end
 
@@ -849,6 +857,7 @@ module sdl_fv_rrx
       c_control_nested : cover (rst_n && nested_control_end_q2 && ev.ev_frame_ok != '0);
       c_broadcast : cover (rst_n && bc_rx.valid);
       c_broadcast_nested : cover (rst_n && nested_bc_end_q2 && ev.ev_frame_ok != '0);
+      c_broadcast_in_fct : cover (rst_n && nested_fct_bc_end_q2 && fct_rx.valid);
       c_broadcast_after_nack : cover (rst_n && bc_rx.valid && nack_seen_q);
       c_broadcast_released : cover (rst_n && b_base_next != b_base_q);
       c_cut_end : cover (rst_n && cut_end_q2);
