@@ -1743,7 +1743,8 @@ freely. The properties are:
   ``retry_timing`` of ``make test-dll`` measures it.
 
 The premise of ``p_nack_time`` reads the episode flag of ``sdl_rrx_seq`` by hierarchical
-name. These stay unproved in ``sdl_rrx``:
+name. These stay unproved in ``rrx``, and ``rrx_ext`` takes up the first three (see
+`Receive control words, broadcasts and link_up`_):
 
 - broadcasts: the SBF frames of space B, their nesting inside a data frame, the
   broadcast holding buffer, ``bc_rx``, ``bc_exit`` and the B numbers of ACKs and idle
@@ -1774,10 +1775,10 @@ formal-deep`` is not part of CI. One run on one core (``FORMAL_JOBS=1``) took 14
 20 minutes 39 seconds: 811 s for ``retry_wrap_prove``, 196 s for ``retry_deep``, 200 s for
 ``rrx_ext``, 22 s for ``rrx_ext_cover`` and 10 s for ``retry_deep_cover``. That run came
 before ``make formal-deep-sim`` was added to the target and before the harness nested
-broadcasts in FCT frames. On the present harness ``rrx_ext`` took 151 s and
-``rrx_ext_cover`` 13 s, each alone on one core. In ``rrx_ext`` each cycle of depth takes
-about twice the one before (steps 15 to 17 took 17, 36 and 65 s), so 20 cycles would take
-about 10 minutes.
+broadcasts in FCT frames and proved ``p_b_ack``. On the present harness ``rrx_ext`` took
+164 s and ``rrx_ext_cover`` 18 s, each alone on one core. In ``rrx_ext`` each cycle of
+depth takes about twice the one before (steps 15 to 17 took 25, 38 and 65 s), so 20 cycles
+would take about 10 minutes.
 
 Receive control words, broadcasts and link_up
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1833,7 +1834,11 @@ and link events", "Latency" and "Events") and :doc:`specification` ("Retry"), ar
 - every broadcast on ``bc_rx`` is the next broadcast of the stream since the last reset or
   DLL reset, with its channel, delayed flag and both payload words in place, so each is
   delivered at most once and in order (``p_broadcast``). ``p_delivery`` and ``p_fct``
-  keep holding with broadcasts nested in data frames, and with control words anywhere;
+  keep holding with broadcasts nested in data and FCT frames, and with control words
+  anywhere;
+- ``ack_req.b_seq`` counts the ``bc_exit`` pulses up to the cycle before, from the initial
+  number (all ones) at reset or DLL reset, so a broadcast is never offered for
+  acknowledgment before it has left the receive FIFO (``p_b_ack``);
 - an END that follows a fall of ``link_up`` before any SDF, SFCT, SIF or SBF finds no
   frame open, so two cycles later ``ev.ev_frame_err`` counts it and ``ev.ev_frame_ok`` is
   zero (``p_cut_end``);
@@ -1849,7 +1854,8 @@ skipped.
 owed (step 4), the ``p_cut_end`` and ``p_fall_quiet`` cases (step 5), a data frame with a
 nested control word accepted and a delivery after a fall of ``link_up`` (step 7), a
 broadcast delivered (step 8), an FCT with a nested broadcast delivered (step 9), a data
-frame with a nested broadcast accepted (step 10), a
+frame with a nested broadcast accepted and an ACK of space B sent after a broadcast left
+the FIFO (step 10), a
 broadcast released by an ACK of space B (step 11) and a broadcast delivered after the
 sender has taken a NACK and resent (step 13).
 
@@ -1943,7 +1949,7 @@ unless:
    * - ``rrx``: ``p_delivery``, ``p_fct``, ``p_nack_time``
      - ``a_delivery``, ``a_fct``, ``a_nack_time`` in ``sdl_fv_rrx``
    * - ``rrx_ext``: ``p_ack_rx``, ``p_nack_rx``, ``p_full_rx``, ``p_full_ack``,
-       ``p_crc8_nack``, ``p_broadcast``, ``p_cut_end``, ``p_fall_quiet``
+       ``p_crc8_nack``, ``p_broadcast``, ``p_b_ack``, ``p_cut_end``, ``p_fall_quiet``
      - ``a_`` assertions of the same names in ``sdl_fv_rrx``, run by
        ``make formal-deep-sim`` (below)
 
@@ -1960,17 +1966,17 @@ of the elastic buffer storage moved by one entry, the simulation stops on ``a_fi
 ``make formal-deep-sim``, which ``make formal-deep`` runs first, builds the ``rrx`` harness
 with ``EXTENDED`` set at both sizes into a testbench of its own
 (``dv/formal/sdl_fv_rrx_sim.sv``) and runs it for 200,000 cycles with the same seeds. The
-stimulus of ``formal-sim`` is kept, with no lost words, and adds a control word in one cycle
-of ten (one in eight of them with a random CRC-8), a broadcast request in one of six,
-``bc_exit`` in one of three and a fall of ``link_up`` about every 800 cycles, up again after
-about 20. A run fails unless each size saw at least 50 of each case: ACK, NACK and FULL
-passed on, an ACK sent while a FULL was owed, the CRC-8 NACK time, a broadcast delivered,
-a data frame with a nested broadcast accepted, a cut END, a quiet fall and a delivered
-word. Seeds 1, 2 and 3 pass. Each checked more than 8,000 ACKs, 4,000 NACKs and FULLs, 1,800
-CRC-8 NACK times, 8,000 broadcasts, 2,600 data frames with a nested broadcast, 130 cut ENDs
-and 55 quiet falls at each size. The build and the three runs took 34 s on one core. On a
-copy of ``rtl/`` where a fall of ``link_up`` closes no frame, seed 1 stops on ``a_cut_end``
-after about 1,100 cycles.
+stimulus of ``formal-sim`` is kept, with no lost words, and adds a control word in one
+cycle of ten (one in eight of them with a random CRC-8), a broadcast request in one of six,
+``bc_exit`` in one of three and a fall of ``link_up`` about every 800 cycles, up again
+after about 20. A run fails unless each size saw at least 50 of each case: ACK, NACK and
+FULL passed on, an ACK sent while a FULL was owed, the CRC-8 NACK time, a broadcast
+delivered, a data frame with a nested broadcast accepted, a cut END, a quiet fall and a
+delivered word. Seeds 1, 2 and 3 pass. Each checked more than 8,000 ACKs, 4,000 NACKs and
+FULLs, 1,800 CRC-8 NACK times, 8,000 broadcasts, 2,600 data frames with a nested broadcast,
+130 cut ENDs and 55 quiet falls at each size. The build and the three runs took 30 to 34 s
+on one core. On a copy of ``rtl/`` where a fall of ``link_up`` closes no frame, seed 1
+stops on ``a_cut_end`` after about 1,100 cycles.
 
 Faults that the proofs catch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2060,17 +2066,21 @@ which ``make formal`` also counts as a failure.
      - ``sdl_rrx_bc_hold``: every broadcast END commits its entry, accepted or not
      - fails ``p_broadcast`` at step 11
    * - ``rrx_ext``
+     - ``sdl_rrx_seq``: the B number offered for an ACK is the last accepted B number, not
+       the exit count
+     - fails ``p_b_ack`` at step 7
+   * - ``rrx_ext``
      - ``sdl_rrx_ident``: a fall of ``link_up`` closes no frame
      - fails ``p_cut_end`` at step 5
    * - ``rrx_ext``
      - ``sdl_rrx_ident``: a fall of ``link_up`` counts as a ``link_restart``
      - fails ``p_fall_quiet`` at step 5
    * - ``rrx_ext_cover``
-     - ``sdl_rrx_frame``: the words of a nested broadcast enter the CRC-16 of the data frame
+     - ``sdl_rrx_frame``: the words of a nested broadcast enter the CRC-16 of the frame
        around it
-     - ``c_broadcast_nested`` unreached within 16 cycles (154 s), so the cover check fails.
-       The safety properties cannot see this fault, because the data frame is only
-       rejected and resent
+     - ``c_broadcast_nested`` and ``c_broadcast_in_fct`` unreached within 16 cycles
+       (143 s), so the cover check fails. The safety properties cannot see this fault,
+       because the frame around the broadcast is only rejected and resent
 
 The ``rrx_ext`` and ``rrx_ext_cover`` rows were run on the harness as committed, at the
 depths of ``make formal-deep``, and each run took 8 to 12 s on one core apart from the

@@ -583,8 +583,11 @@ module sdl_fv_rrx
 
   // BROADCAST DELIVERY
   // Broadcasts leave in the order of their numbers, from broadcast 0 of the link, each once.
-  // The receive FIFO of the port is a count, and an exit comes only while it holds one.
+  // The receive FIFO of the port is a count, and an exit comes only while it holds one. The
+  // B number offered for an ACK is the number of the last broadcast that left the FIFO.
   index_t        b_index_q;
+  index_t        b_exits_q;
+  logic          b_ack_ok;
   logic   [63:0] bc_expected_data;
   logic          bc_ok;
   logic   [ 2:0] bc_fifo_q;
@@ -593,18 +596,24 @@ module sdl_fv_rrx
   assign bc_expected_data[63:32] = bc_stamp(b_index_q, 1'b1);
   assign bc_ok = bc_rx.channel == CHANNEL_W'({epoch_q, b_index_q}) && bc_rx.delayed == b_index_q[0]
       && bc_rx.data == bc_expected_data;
+  assign b_ack_ok = ack_req.b_seq == SEQ_W'(number_of(b_exits_q - index_t'(1)));
   assign bc_exit = EXTENDED && bc_exit_request && bc_fifo_q != '0 && !dll_reset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_index_q <= '0;
+      b_exits_q <= '0;
       bc_fifo_q <= '0;
     end else if (dll_reset) begin
       b_index_q <= '0;
+      b_exits_q <= '0;
       bc_fifo_q <= '0;
     end else begin
       if (bc_rx.valid) begin
         b_index_q <= b_index_q + index_t'(1);
+      end
+      if (bc_exit) begin
+        b_exits_q <= b_exits_q + index_t'(1);
       end
       bc_fifo_q <= bc_fifo_q + 3'(bc_rx.valid) - 3'(bc_exit);
     end
@@ -834,6 +843,7 @@ module sdl_fv_rrx
         p_full_ack : assert (full_ok);
         p_crc8_nack : assert (!crc8_nack_check || ack_req.nack_pending);
         p_broadcast : assert (!bc_rx.valid || bc_ok);
+        p_b_ack : assert (b_ack_ok);
         p_cut_end : assert (!cut_end_q2 || cut_ok);
         p_fall_quiet : assert (!fall_quiet_q2 || fall_quiet_ok);
       end
@@ -860,6 +870,7 @@ module sdl_fv_rrx
       c_broadcast_in_fct : cover (rst_n && nested_fct_bc_end_q2 && fct_rx.valid);
       c_broadcast_after_nack : cover (rst_n && bc_rx.valid && nack_seen_q);
       c_broadcast_released : cover (rst_n && b_base_next != b_base_q);
+      c_b_ack_after_exit : cover (rst_n && ack_sent.ack_b && b_exits_q != '0);
       c_cut_end : cover (rst_n && cut_end_q2);
       c_fall_quiet : cover (rst_n && fall_quiet_q2);
       c_delivery_after_fall : cover (rst_n && rxd_valid[0] && fall_seen_q);
@@ -907,6 +918,9 @@ module sdl_fv_rrx
 
     a_broadcast :
     assert property (@(posedge clk) disable iff (!rst_n) bc_rx.valid |-> bc_ok);
+
+    a_b_ack :
+    assert property (@(posedge clk) disable iff (!rst_n) b_ack_ok);
 
     a_cut_end :
     assert property (@(posedge clk) disable iff (!rst_n) cut_end_q2 |-> cut_ok);
