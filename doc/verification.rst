@@ -1845,9 +1845,9 @@ and link events", "Latency" and "Events") and :doc:`specification` ("Retry"), ar
 - a fall of ``link_up`` in a cycle without a word, ``link_restart`` or ``dll_reset`` gives
   no error event and starts no episode (``p_fall_quiet``).
 
-``p_delivery`` also covers what a fall must not clear. If it cleared the last accepted
-numbers or committed rows, a resent frame would be delivered twice or a frame would be
-skipped.
+A fall that cleared the last accepted numbers or the committed rows would let a resent
+frame be delivered twice or skip a frame, which ``p_delivery`` forbids. No fault of that
+kind was planted.
 
 ``rrx_ext_cover`` reaches, within 16 cycles, each of ``ack_rx``, ``nack_rx`` and
 ``full_rx`` (step 3), the CRC-8 NACK case and an ACK of each space sent while a FULL is
@@ -1855,9 +1855,8 @@ owed (step 4), the ``p_cut_end`` and ``p_fall_quiet`` cases (step 5), a data fra
 nested control word accepted and a delivery after a fall of ``link_up`` (step 7), a
 broadcast delivered (step 8), an FCT with a nested broadcast delivered (step 9), a data
 frame with a nested broadcast accepted and an ACK of space B sent after a broadcast left
-the FIFO (step 10), a
-broadcast released by an ACK of space B (step 11) and a broadcast delivered after the
-sender has taken a NACK and resent (step 13).
+the FIFO (step 10), a broadcast released by an ACK of space B (step 11) and a broadcast
+delivered after the sender has taken a NACK and resent (step 13).
 
 Harness rules
 ~~~~~~~~~~~~~
