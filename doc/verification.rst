@@ -1612,11 +1612,17 @@ D window is 1.
      - as ``rrx``
      - BMC, 16 cycles
      - no failure within 16 cycles
+   * - ``rrx_ext`` (``make formal-deep``, not in CI)
+     - as ``rrx``, with received ACK, NACK and FULL words, broadcasts and a free
+       ``link_up``
+     - see `Receive control words, broadcasts and link_up`_
+     - BMC, 18 cycles
+     - no failure within 18 cycles
 
 ``make formal-proofs`` also runs one cover check per harness and size (``deskew_cover``,
 ``eb_cover``, ``eb_two_clocks_cover``, ``mac_cover``, ``retry_cover``,
 ``retry_wrap_cover``, ``rrx_cover`` and ``rrx_wrap_cover``), and ``make formal-deep`` runs
-``retry_deep_cover``. Each fails unless the harness reaches its case under its rules: the
+``retry_deep_cover`` and ``rrx_ext_cover``. Each fails unless the harness reaches its case under its rules: the
 second tracked word leaving a full FIFO, a tracked entry leaving after the storage address
 has wrapped (step 50 with two clocks), a take of all the remaining credit, and for the
 retry path the cases listed with each proof below.
@@ -1743,7 +1749,8 @@ freely. The properties are:
   ``retry_timing`` of ``make test-dll`` measures it.
 
 The premise of ``p_nack_time`` reads the episode flag of ``sdl_rrx_seq`` by hierarchical
-name. These stay unproved in ``sdl_rrx``:
+name. These stay unproved in ``rrx``, and ``rrx_ext`` takes up the first three (see
+`Receive control words, broadcasts and link_up`_):
 
 - broadcasts: the SBF frames of space B, their nesting inside a data frame, the
   broadcast holding buffer, ``bc_rx``, ``bc_exit`` and the B numbers of ACKs and idle
@@ -1769,7 +1776,93 @@ twins 6 minutes 59 seconds. That is 368 s of proofs, so on two cores we expect t
 to take about 3 minutes, but ``make formal`` has not been timed on two cores. ``make
 formal-deep`` is not part of CI. One run on one core (``FORMAL_JOBS=1``) took 14 minutes
 24 seconds, of which 719 s for ``retry_wrap_prove``, 137 s for ``retry_deep`` and 8 s for
-``retry_deep_cover``.
+``retry_deep_cover``. With ``rrx_ext`` and ``rrx_ext_cover`` added, a second run on one core
+(``taskset``, ``FORMAL_JOBS=1``, ``JOBS=1``) while other jobs loaded the other cores took
+20 minutes 39 seconds: 811 s for ``retry_wrap_prove``, 196 s for ``retry_deep``, 200 s for
+``rrx_ext``, 22 s for ``rrx_ext_cover`` and 10 s for ``retry_deep_cover``. That run came
+before ``make formal-deep-sim`` was added to the target and before the harness nested
+broadcasts in FCT frames and proved ``p_b_ack``. On the present harness ``rrx_ext`` took
+164 s and ``rrx_ext_cover`` 18 s, each alone on one core. In ``rrx_ext`` each cycle of
+depth takes about twice the one before (steps 15 to 17 took 25, 38 and 65 s), so 20 cycles
+would take about 10 minutes.
+
+Receive control words, broadcasts and link_up
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rrx_ext`` and ``rrx_ext_cover`` run the ``rrx`` harness with its parameter ``EXTENDED``
+set, at 3-bit numbers. They are slower than the ``rrx`` pair and add cases that CI does
+not need on every landing, so ``make formal-deep`` runs them. With ``EXTENDED`` clear the
+new sender state is constant and the new inputs are unused, so the netlists of ``rrx`` and
+``rrx_wrap`` keep the latches and gates they had before (3,142 latches and 43,686 AND gates
+for ``rrx``).
+
+The harness adds three things to the sender and the line of `Receive delivery`_:
+
+- Received control words. In any cycle an ACK, NACK or FULL of the other direction may
+  take the place of the sender's word, with a free parameter field and a free CRC-8. The
+  numbers above the harness width are zero and the low byte of FULL is zero, as on the
+  line. The harness decides whether the CRC-8 is good with its own copy of the rule in
+  :doc:`specification` ("Control words").
+- Broadcasts. The sender opens an SBF frame (SBF, 2 payload words, END) between frames or
+  inside a data or FCT frame, never inside an idle frame. ``sdl_rtx`` nests broadcasts in
+  data frames only, but the specification allows both, so the receiver must take both. It keeps at most 4 broadcasts
+  unacknowledged, numbered in space B with the current polarity, and after a NACK of the
+  other polarity or a rewind it resends every unacknowledged broadcast. Each payload word
+  carries the broadcast index, its position and the epoch bit, the channel carries the
+  index and the epoch bit, and the delayed flag is the low bit of the index. An idle frame
+  carries the last B number sent and waits until no broadcast is left to resend. The
+  receive FIFO of the port is a count, and ``bc_exit`` is free while it holds a broadcast.
+  ACKs of space B go back through a one-word slot of their own, like those of space D.
+- ``link_up`` is free in every cycle, and words keep arriving while it is low.
+
+The line of ``rrx_ext`` loses no word and shows every fault as an error word, an END with a
+wrong CRC or a control word with a wrong CRC-8. An SBF and an SDF with equal parameter
+fields (channel 0, number 0, polarity 0 and VC 0, number 0, polarity 0) start the same
+CRC-16. With silent loss the proof found two traces in which payload of one kind was taken
+as the other: a lost SBF inside a data frame, and a lost abort ALIGN and SDF behind an open
+broadcast. A real line reports a lost word as an error word, from the 8b/10b decoder or the
+deskew FIFO (see :doc:`mlane`), so we keep silent loss in ``rrx`` and ``rrx_wrap`` only.
+
+The properties, from :doc:`rrx` ("Word identification", "ACK and NACK requests", "Reset
+and link events", "Latency" and "Events") and :doc:`specification` ("Retry"), are these:
+
+- a good ACK or NACK word comes out on ``ack_rx`` or ``nack_rx`` one cycle later with its
+  space and number, or its polarity and number, and neither pulses for anything else
+  (``p_ack_rx``, ``p_nack_rx``). ``full_rx`` pulses exactly one cycle after each good FULL
+  (``p_full_rx``);
+- from the second cycle after a good FULL, ``ack_req.d_pending`` and ``b_pending`` stay set
+  until an ACK of their space is sent, unless a DLL reset comes first (``p_full_ack``).
+  :doc:`rrx` gives no cycle count for this step, so we take the two cycles of the NACK
+  request, which passes through the same two stages;
+- an ACK, NACK or FULL with a bad CRC-8 that reaches ``sdl_rrx`` while no retry episode is
+  under way sets ``ack_req.nack_pending`` two cycles later, as an error word does
+  (``p_crc8_nack``);
+- every broadcast on ``bc_rx`` is the next broadcast of the stream since the last reset or
+  DLL reset, with its channel, delayed flag and both payload words in place, so each is
+  delivered at most once and in order (``p_broadcast``). ``p_delivery`` and ``p_fct``
+  keep holding with broadcasts nested in data and FCT frames, and with control words
+  anywhere;
+- ``ack_req.b_seq`` counts the ``bc_exit`` pulses up to the cycle before, from the initial
+  number (all ones) at reset or DLL reset, so a broadcast is never offered for
+  acknowledgment before it has left the receive FIFO (``p_b_ack``);
+- an END that follows a fall of ``link_up`` before any SDF, SFCT, SIF or SBF finds no
+  frame open, so two cycles later ``ev.ev_frame_err`` counts it and ``ev.ev_frame_ok`` is
+  zero (``p_cut_end``);
+- a fall of ``link_up`` in a cycle without a word, ``link_restart`` or ``dll_reset`` gives
+  no error event and starts no episode (``p_fall_quiet``).
+
+A fall that cleared the last accepted numbers or the committed rows would let a resent
+frame be delivered twice or skip a frame, which ``p_delivery`` forbids. No fault of that
+kind was planted.
+
+``rrx_ext_cover`` reaches, within 16 cycles, each of ``ack_rx``, ``nack_rx`` and
+``full_rx`` (step 3), the CRC-8 NACK case and an ACK of each space sent while a FULL is
+owed (step 4), the ``p_cut_end`` and ``p_fall_quiet`` cases (step 5), a data frame with a
+nested control word accepted and a delivery after a fall of ``link_up`` (step 7), a
+broadcast delivered (step 8), an FCT with a nested broadcast delivered (step 9), a data
+frame with a nested broadcast accepted and an ACK of space B sent after a broadcast left
+the FIFO (step 10), a broadcast released by an ACK of space B (step 11) and a broadcast
+delivered after the sender has taken a NACK and resent (step 13).
 
 Harness rules
 ~~~~~~~~~~~~~
@@ -1804,7 +1897,8 @@ Every harness holds reset in the first cycle and may assert it again at any time
   has been loaded at least once, or numbers outside the window, which the unit must
   ignore, with either polarity on a NACK.
 - ``rrx``: the rules of the sender and the line are given under `Receive delivery`_.
-  ``link_up`` is held high and ``bc_exit`` low, and ``dll_reset`` is free.
+  ``link_up`` is held high and ``bc_exit`` low, and ``dll_reset`` is free. ``rrx_ext``
+  adds the rules under `Receive control words, broadcasts and link_up`_.
 
 The ``eb`` inductions also prove invariants that tie the harness counts to the pointers
 inside ``sdl_lane_eb``: the counts match the binary pointers, the Gray pointers match the
@@ -1859,6 +1953,10 @@ unless:
      - ``a_`` assertions of the same names in ``sdl_fv_retry``
    * - ``rrx``: ``p_delivery``, ``p_fct``, ``p_nack_time``
      - ``a_delivery``, ``a_fct``, ``a_nack_time`` in ``sdl_fv_rrx``
+   * - ``rrx_ext``: ``p_ack_rx``, ``p_nack_rx``, ``p_full_rx``, ``p_full_ack``,
+       ``p_crc8_nack``, ``p_broadcast``, ``p_b_ack``, ``p_cut_end``, ``p_fall_quiet``
+     - ``a_`` assertions of the same names in ``sdl_fv_rrx``, run by
+       ``make formal-deep-sim`` (below)
 
 Seeds 1, 2 and 3 pass, each in about 3 s. In ``make formal`` of the ``.ci/run`` of commit
 ``c69338c``, in each of them ``retry`` at 3-bit numbers
@@ -1870,6 +1968,21 @@ taken again, and compared 179 to 201 words with the tracked word. ``rrx`` delive
 and 4,100 to 6,200 FCTs at 2-bit numbers, more than 13,000 words after a DLL reset at each
 size, and checked the NACK time more than 400 times at each size. With the read address
 of the elastic buffer storage moved by one entry, the simulation stops on ``a_first_in_order``.
+
+``make formal-deep-sim``, which ``make formal-deep`` runs first, builds the ``rrx`` harness
+with ``EXTENDED`` set at both sizes into a testbench of its own
+(``dv/formal/sdl_fv_rrx_sim.sv``) and runs it for 200,000 cycles with the same seeds. The
+stimulus of ``formal-sim`` is kept, with no lost words, and adds a control word in one
+cycle of ten (one in eight of them with a random CRC-8), a broadcast request in one of six,
+``bc_exit`` in one of three and a fall of ``link_up`` about every 800 cycles, up again
+after about 20. A run fails unless each size saw at least 50 of each case: ACK, NACK and
+FULL passed on, an ACK sent while a FULL was owed, the CRC-8 NACK time, a broadcast
+delivered, a data frame with a nested broadcast accepted, a cut END, a quiet fall and a
+delivered word. Seeds 1, 2 and 3 pass. Each checked more than 8,000 ACKs, 4,000 NACKs and
+FULLs, 1,800 CRC-8 NACK times, 8,000 broadcasts, 2,600 data frames with a nested broadcast,
+130 cut ENDs and 55 quiet falls at each size. The build and the three runs took 30 to 34 s
+on one core. On a copy of ``rtl/`` where a fall of ``link_up`` closes no frame, seed 1
+stops on ``a_cut_end`` after about 1,100 cycles.
 
 Faults that the proofs catch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1940,6 +2053,44 @@ which ``make formal`` also counts as a failure.
    * - ``rrx``
      - ``sdl_rrx_hold``: ``dll_reset`` leaves the pointers of the holding buffer
      - fails ``p_delivery`` at step 7
+   * - ``rrx_ext``
+     - ``sdl_rrx_ident``: every good ACK is passed as one of space D
+     - fails ``p_ack_rx`` at step 3
+   * - ``rrx_ext``
+     - ``sdl_rrx_ident``: the polarity of a good NACK is passed inverted
+     - fails ``p_nack_rx`` at step 3
+   * - ``rrx_ext``
+     - ``sdl_rrx_ident``: FULL is passed without its CRC-8 check
+     - fails ``p_full_rx`` at step 3
+   * - ``rrx_ext``
+     - ``sdl_rrx_seq``: a good FULL forces only the ACK of space D
+     - fails ``p_full_ack`` at step 4
+   * - ``rrx_ext``
+     - ``sdl_rrx_seq``: a CRC-8 error is counted but is no error of the retry episode
+     - fails ``p_crc8_nack`` at step 4
+   * - ``rrx_ext``
+     - ``sdl_rrx_bc_hold``: every broadcast END commits its entry, accepted or not
+     - fails ``p_broadcast`` at step 11
+   * - ``rrx_ext``
+     - ``sdl_rrx_seq``: the B number offered for an ACK is the last accepted B number, not
+       the exit count
+     - fails ``p_b_ack`` at step 7
+   * - ``rrx_ext``
+     - ``sdl_rrx_ident``: a fall of ``link_up`` closes no frame
+     - fails ``p_cut_end`` at step 5
+   * - ``rrx_ext``
+     - ``sdl_rrx_ident``: a fall of ``link_up`` counts as a ``link_restart``
+     - fails ``p_fall_quiet`` at step 5
+   * - ``rrx_ext_cover``
+     - ``sdl_rrx_frame``: the words of a nested broadcast enter the CRC-16 of the frame
+       around it
+     - ``c_broadcast_nested`` and ``c_broadcast_in_fct`` unreached within 16 cycles
+       (143 s), so the cover check fails. The safety properties cannot see this fault,
+       because the frame around the broadcast is only rejected and resent
+
+The ``rrx_ext`` and ``rrx_ext_cover`` rows were run on the harness as committed, at the
+depths of ``make formal-deep``, and each run took 8 to 12 s on one core apart from the
+cover check.
 
 The ``retry`` harness with a model of the frame builder was replaced by the one above.
 Two of its faults (the rewind and the word fetch) were run again on the new harness, with
@@ -1972,8 +2123,12 @@ Limits of the proofs
   not set, and compares the low 16 bits and K flags of each resent payload word.
 - ``retry`` watches the main words at the beat assembly, so the output stage, broadcast
   nesting and ``sdl_rtx_bcast`` are not part of it. ``rrx`` leaves out broadcasts, a fall
-  of ``link_up`` and received ACK, NACK and FULL words (see `Receive delivery`_), and the
-  last cycle of the NACK path, in ``sdl_rtx``, is measured by a test and not proved.
+  of ``link_up`` and received ACK, NACK and FULL words (see `Receive delivery`_). Those are
+  proved by ``rrx_ext`` in ``make formal-deep`` only, bounded at 18 cycles, on a line
+  without silent word loss and at one word per cycle. The last cycle of the NACK path, in ``sdl_rtx``, is measured by a test and not
+  proved.
+- The simulation twins of the ``rrx_ext`` properties run in ``make formal-deep-sim``, which
+  is part of ``make formal-deep`` and not of CI.
 - The clock model of ``eb_two_clocks`` moves a pointer copy through the synchronizers
   as a whole word, so it says nothing about metastability or skew between bits, which the
   Gray code is there for. ``eb`` proves the same properties with one clock.
