@@ -3,8 +3,9 @@
 # it is written for. Yosys does not accept the implication assertions at the end of the
 # RTL modules, so the proofs define SDL_FORMAL, which leaves out those blocks and nothing
 # else. The RAM wrappers keep their behavioral models, because SYNTHESIS is not set.
-# make formal-deep runs the retry proof past the second resent payload word and the
-# unbounded retry proof at 2-bit numbers, which take minutes, so they stay outside CI.
+# make formal-deep runs the retry proof past the second resent payload word, the
+# unbounded retry proof at 2-bit numbers and the extended receive proof, which take
+# minutes, so they stay outside CI.
 # Proofs run FORMAL_JOBS at a time, the longest first.
 FORMAL_PROOFS := retry_wrap rrx_wrap rrx_wrap_cover rrx retry deskew eb eb_two_clocks mac \
   deskew_cover eb_cover eb_two_clocks_cover mac_cover retry_cover retry_wrap_cover rrx_cover
