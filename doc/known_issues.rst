@@ -157,11 +157,9 @@ Weaknesses found by reasoning or by unit harnesses
 - Up to 16 FCT frames (two per VC) can stand in front of a slot start, against 8 in the
   plan's budget, because a VC with more than 496 words of room announces twice. The slot
   start figure is still within its target.
-- The VC buffers take 45 % of the large build's standard cells (79,570 of 176,953, ``make
-  synth-units`` on ``725e290``), against 55 % with the earlier store. A buffer is still
-  4,400 to 5,800 cells beside its RAM. ``make synth-units-small`` and ``make synth`` have not been run on the
-  smaller store, so the small build's unit figures and the flat-netlist figures of both
-  builds in the README are of the earlier store.
+- The VC buffers take 45 % of the large build's standard cells (79,210 of 176,885, ``make
+  synth-units`` on ``c69338c``), against 55 % with the earlier store. A buffer is still
+  4,400 to 5,800 cells beside its RAM.
 - ``sdl_rtx``: a NACK input reaches ``txb_take`` in the same cycle, 1,616 ps inside the
   unit, which leaves +304 ps with 20 % port budgets before wires (``make
   synth-sdc-check``). After detailed placement in ``make pnr`` it is the unit's worst
