@@ -160,18 +160,19 @@ Weaknesses found by reasoning or by unit harnesses
 - The VC buffers take 45 % of the large build's standard cells (79,210 of 176,885, ``make
   synth-units`` on ``c69338c``), against 55 % with the earlier store. A buffer is still
   4,400 to 5,800 cells beside its RAM.
-- ``sdl_rtx``: a NACK input reaches ``txb_take`` in the same cycle, 1,616 ps inside the
-  unit, which leaves +304 ps with 20 % port budgets before wires (``make
-  synth-sdc-check``). After detailed placement in ``make pnr`` it is the unit's worst
-  setup path at +540 ps (1,380 ps inside the unit, slow corner, ideal clocks), so it does
-  not fail there, and the routed figure is not yet known. A register
+- ``sdl_rtx``: a NACK input reaches ``grant_take`` in the same cycle, 1,603 ps inside the
+  unit of the large build, which leaves +317 ps with 20 % port budgets before wires
+  (``make synth-sdc-check`` on ``c69338c``). On older RTL the same input to ``txb_take``
+  was the worst path, at 1,616 ps and +304 ps, and after detailed placement in ``make
+  pnr`` that path had +540 ps (1,380 ps inside the unit, slow corner, ideal clocks). The
+  routed run of ``sdl_rtx`` ended with +267.9 ps at ``grant_take`` (:doc:`implementation`). A register
   on ``nack_rx`` would remove it, but it adds one cycle from NACK arrival to the resend.
   ``retry_timing`` (``make test-dll``) measured that step at 2 cycles in the large build
   and 2 to 3 in the small build, against the 3 of the retry budget, so the register would
   put the small build over its budget and was not added.
 - The ``link_up`` and ``mask_change`` registers of ``sdl_mlane_link`` reach the credit
   registers of ``sdl_mac`` through ``sdl_rtx`` (``u_bcast.enable`` to ``grant_take``), at
-  +728 ps and +646 ps in the netlist of ``make synth-units``. These paths cross three units, so
+  +721 ps and +669 ps in the netlist of ``make synth-units-large`` on ``c69338c``. These paths cross three units, so
   the port budgets of a unit-by-unit layout do not bound them. The DLL reset path of the
   same kind is registered in ``sdl_rtx`` (:doc:`implementation`).
 - The APB master of the testbench leaves an idle cycle between transfers, so a read of a
