@@ -18,10 +18,11 @@ GLS_BUILD_SMALL_large = 0
 GLS_SHAPE_small = -Ptb_reset_x.NL=1 -Ptb_reset_x.NV=2 -Ptb_reset_x.DP=1
 GLS_SHAPE_large = -Ptb_reset_x.NL=4 -Ptb_reset_x.NV=8 -Ptb_reset_x.DP=2
 
-# Gate-wire elimination (-fno-gate) is turned off because it took 576 s of the 813 s of
-# Verilator's front end on the small build's netlist. The model is compiled at -O0, because
-# the test itself runs for seconds (GLS_CXX_OPT chooses another level). --stats writes the
-# time of each Verilator stage to the build folder.
+# Gate-wire elimination (-fno-gate) is turned off because it took 576 of the 813 s of
+# Verilator's front end on the small build's netlist, and without it the front end took
+# 167 s of CPU instead of 517 s. The model is compiled at -O0, because the test itself runs
+# for seconds (GLS_CXX_OPT chooses another level). --stats writes the time of each
+# Verilator stage to the build folder.
 GLS_CXX_OPT ?= -O0
 GLS_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --timescale 1ps/1fs --no-sched-zero-delay --x-initial unique --x-assign unique \

@@ -93,7 +93,7 @@ The targets are the requirements' figures, measured in the large build by `make 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
 `sdl_rrx` input, measured in the same run. The synthesis figures were taken from the RTL of commit 98edef6, the `sdl_lane` layout from
 801aedb, whose `sdl_lane` files are unchanged since, and the `sdl_rrx` and `sdl_rtx` layouts from eeba19e (`sdl_rtx` has since gained the copy of the DLL reset register). Each block is laid out alone, whole,
-because each is under 40,000 cells. The exception is `sdl_vcb`, which has about 85,000
+because each is under 40,000 cells. The exception is `sdl_vcb`, which has about 84,000
 cells with eight VCs and is laid out with one VC and the large build's buffer sizes, set by
 `syn/config.mk` (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
 failing tests and what is not yet built or tested.
