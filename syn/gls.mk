@@ -22,11 +22,14 @@ GLS_SHAPE_large = -Ptb_reset_x.NL=4 -Ptb_reset_x.NV=8 -Ptb_reset_x.DP=2
 # Verilator's front end on the small build's netlist, and without it the front end took
 # 167 s of CPU instead of 517 s. The model is compiled at -O0, because the test itself runs
 # for seconds (GLS_CXX_OPT chooses another level). --stats writes the time of each
-# Verilator stage to the build folder.
+# Verilator stage to the build folder. Every generated file is compiled on its own
+# (--output-groups 0), because with one job Verilator joins them all into one unit, which
+# took gcc past 2 GB on the large build while Verilator itself held 5.3 GB.
 GLS_CXX_OPT ?= -O0
 GLS_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --timescale 1ps/1fs --no-sched-zero-delay --x-initial unique --x-assign unique \
-              -O2 -fno-gate --stats -CFLAGS $(GLS_CXX_OPT) -CFLAGS -fno-var-tracking-assignments
+              -O2 -fno-gate --stats --output-groups 0 -CFLAGS $(GLS_CXX_OPT) \
+              -CFLAGS -fno-var-tracking-assignments
 
 .PHONY: gls $(addprefix gls-,$(SYN_BUILDS)) $(addprefix gls-test-,$(SYN_BUILDS)) \
         $(addprefix gls-x-,$(SYN_BUILDS)) $(addprefix gls-netlist-,$(SYN_BUILDS))
