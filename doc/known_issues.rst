@@ -29,10 +29,13 @@ are in the README and in :doc:`verification`.
   steps of ``syn/pnr_report.tcl`` ran on the finished ``sdl_rrx`` and ``sdl_rtx``, whose
   final IR analysis also passed with the macro power grid. See :doc:`implementation`,
   section Layout.
-- ``make gls`` has been run in part. The reset check from X passed on the netlists of both
-  builds (RTL of ``98edef6``), but the top-level test has not run on a netlist of either
-  build. Its only try, on the small build's netlist of an earlier RTL, was stopped in
-  Verilator's C++ compile after 55 minutes beside the other jobs of a shared machine.
+- ``make gls`` has not been run as one command. Its parts passed on the netlists that
+  ``make synth`` wrote from the RTL of ``98edef6``: the reset check from X of both builds,
+  and the top-level test ``traffic_short`` seed 19 of both builds (``make gls-test-small``
+  in 7 minutes and ``make gls-test-large`` in 18 minutes on one core, commit ``637558a``,
+  whose RTL is the same). The large build's test needs about 6.5 GB, most of it Verilator
+  (:doc:`verification`, section Gate-level simulation). Only one seed of one test has run
+  on a netlist.
 - ``.ci/run`` took 3,294 s (55 minutes) on two cores, measured on a clean clone of commit
   ``79d721b`` (``taskset -c 0,1``, ``nproc`` 2). That is within the 60-minute limit but
   not the requirements' half hour. The largest steps are ``make -j2 tbs`` (1,140 s),

@@ -2777,11 +2777,68 @@ Results
 We ran ``make gls-x-small`` and ``make gls-x-large`` on the netlists that ``make synth``
 wrote from the RTL of ``98edef6`` (47,847 cells and 23 macros, and 166,911 cells and 57
 macros, the figures of :doc:`implementation`). Each took a few minutes on one core of a
-shared machine. The top-level test on a netlist (``make gls-test-small`` and
-``gls-test-large``) has not run. An earlier try on the small build's netlist of ``bd72daa``
-spent 43 minutes in Verilator's front end and was stopped 12 minutes into the C++ compile,
-and we did not start it again. ``traffic_short`` seed 19 passes on the RTL of both builds
-in ``make test``.
+shared machine.
+
+``make gls-test-small`` and ``make gls-test-large`` passed on commit ``637558a`` with the
+same netlists of ``98edef6``. ``git diff 98edef6 637558a -- rtl`` is empty, so each
+netlist is that of the RTL under test. Each run used one core, beside other jobs on the
+other cores of the machine. In both builds ``traffic_short`` seed 19 brought the link up
+1,272 cycles after reset and delivered every packet and broadcast in both directions,
+checked by the reference model, the wire monitors and the sink checks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``gls-test-small``
+     - ``gls-test-large``
+   * - standard cells and macros in each netlist codec
+     - 47,847 and 23
+     - 166,911 and 57
+   * - cycles simulated
+     - 5,466
+     - 6,143
+   * - packets delivered, both directions
+     - 269 on 2 VCs
+     - 1,562 on 8 VCs
+   * - broadcasts delivered, both directions
+     - 137
+     - 165
+   * - Yosys, cells to their Liberty functions, flattened (s)
+     - 17
+     - 82
+   * - Verilator front end, CPU (s)
+     - 152
+     - 452
+   * - C++ compile at ``-O0`` and link, one job (s)
+     - 240
+     - 503
+   * - test run on the model (s)
+     - 2.6
+     - 24
+   * - whole target, wall clock
+     - 6 minutes 55 seconds
+     - 17 minutes 59 seconds
+   * - largest process
+     - 1.6 GB (Verilator)
+     - 5.4 GB (Verilator, 6.4 GB with gcc beside it)
+
+Verilator stays in memory while it runs the C++ compile, so the large build needs about
+6.5 GB in all.
+
+We changed three options of ``syn/gls.mk``, none of which changes what the test checks.
+C++ at ``-O0`` was chosen because the test runs for seconds, and we did not time a build
+at ``-O1`` against it. The first pass on the small build (C++ at ``-O0``, the rest as before)
+passed with the same log in 21 minutes on a core that it shared with the unit synthesis
+and the SDC check. Its Verilator front end took 517 s of CPU, and the gate stage alone 576
+of the 813 s of its stages. Without gate-wire elimination (``-fno-gate``) the front end
+took 167 s of CPU and the log was again the same. The first try on the large build then
+reached gcc with all generated files in one unit, beside the 5.3 GB of Verilator, and we
+stopped it at 7.8 GB in all, before gcc finished. Compiled one file at a time
+(``--output-groups 0``), it passed as above. The earlier try on the netlist of
+``bd72daa`` ran with gate-wire elimination and C++ at ``-O1``. It spent 43 minutes in the
+front end and was stopped in the C++ compile. ``make gls`` was not run as one command on
+this commit. Its two reset checks from X are those described above.
 
 .. list-table::
    :header-rows: 1
@@ -2789,6 +2846,12 @@ in ``make test``.
    * - check
      - build
      - result
+   * - ``traffic_short`` seed 19 on the netlist (``gls-test-small``)
+     - small
+     - pass, 5,466 cycles, every packet and broadcast delivered and checked
+   * - ``traffic_short`` seed 19 on the netlist (``gls-test-large``)
+     - large
+     - pass, 6,143 cycles, every packet and broadcast delivered and checked
    * - reset from X (``gls-x-small``)
      - small
      - pass, 2,002 cycles checked, no X or Z on any listed output (``tready`` and
