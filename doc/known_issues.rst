@@ -29,10 +29,13 @@ are in the README and in :doc:`verification`.
   steps of ``syn/pnr_report.tcl`` ran on the finished ``sdl_rrx`` and ``sdl_rtx``, whose
   final IR analysis also passed with the macro power grid. See :doc:`implementation`,
   section Layout.
-- ``make gls`` has been run in part. The reset check from X passed on the netlists of both
-  builds (RTL of ``98edef6``), but the top-level test has not run on a netlist of either
-  build. Its only try, on the small build's netlist of an earlier RTL, was stopped in
-  Verilator's C++ compile after 55 minutes beside the other jobs of a shared machine.
+- ``make gls`` has not been run as one command. Its parts passed on the netlists that
+  ``make synth`` wrote from the RTL of ``98edef6``: the reset check from X of both builds,
+  and the top-level test ``traffic_short`` seed 19 of both builds (``make gls-test-small``
+  in 7 minutes and ``make gls-test-large`` in 18 minutes on one core, commit ``637558a``,
+  whose RTL is the same). The large build's test needs about 6.5 GB, most of it Verilator
+  (:doc:`verification`, section Gate-level simulation). Only one seed of one test has run
+  on a netlist.
 - ``.ci/run`` took 3,294 s (55 minutes) on two cores, measured on a clean clone of commit
   ``79d721b`` (``taskset -c 0,1``, ``nproc`` 2). That is within the 60-minute limit but
   not the requirements' half hour. The largest steps are ``make -j2 tbs`` (1,140 s),
@@ -170,23 +173,22 @@ Weaknesses found by reasoning or by unit harnesses
 - Up to 16 FCT frames (two per VC) can stand in front of a slot start, against 8 in the
   plan's budget, because a VC with more than 496 words of room announces twice. The slot
   start figure is still within its target.
-- The VC buffers take 45 % of the large build's standard cells (79,570 of 176,953, ``make
-  synth-units`` on ``725e290``), against 55 % with the earlier store. A buffer is still
-  4,400 to 5,800 cells beside its RAM. ``make synth-units-small`` and ``make synth`` have not been run on the
-  smaller store, so the small build's unit figures and the flat-netlist figures of both
-  builds in the README are of the earlier store.
-- ``sdl_rtx``: a NACK input reaches ``txb_take`` in the same cycle, 1,616 ps inside the
-  unit, which leaves +304 ps with 20 % port budgets before wires (``make
-  synth-sdc-check``). After detailed placement in ``make pnr`` it is the unit's worst
-  setup path at +540 ps (1,380 ps inside the unit, slow corner, ideal clocks), so it does
-  not fail there, and the routed figure is not yet known. A register
+- The VC buffers take 45 % of the large build's standard cells (79,210 of 176,885, ``make
+  synth-units`` on ``c69338c``), against 55 % with the earlier store. A buffer is still
+  4,400 to 5,800 cells beside its RAM.
+- ``sdl_rtx``: a NACK input reaches ``grant_take`` in the same cycle, 1,603 ps inside the
+  unit of the large build, which leaves +317 ps with 20 % port budgets before wires
+  (``make synth-sdc-check`` on ``c69338c``). On older RTL the same input to ``txb_take``
+  was the worst path, at 1,616 ps and +304 ps, and after detailed placement in ``make
+  pnr`` that path had +540 ps (1,380 ps inside the unit, slow corner, ideal clocks). The
+  routed run of ``sdl_rtx`` ended with +267.9 ps at ``grant_take`` (:doc:`implementation`). A register
   on ``nack_rx`` would remove it, but it adds one cycle from NACK arrival to the resend.
   ``retry_timing`` (``make test-dll``) measured that step at 2 cycles in the large build
   and 2 to 3 in the small build, against the 3 of the retry budget, so the register would
   put the small build over its budget and was not added.
 - The ``link_up`` and ``mask_change`` registers of ``sdl_mlane_link`` reach the credit
   registers of ``sdl_mac`` through ``sdl_rtx`` (``u_bcast.enable`` to ``grant_take``), at
-  +728 ps and +646 ps in the netlist of ``make synth-units``. These paths cross three units, so
+  +721 ps and +669 ps in the netlist of ``make synth-units-large`` on ``c69338c``. These paths cross three units, so
   the port budgets of a unit-by-unit layout do not bound them. The DLL reset path of the
   same kind is registered in ``sdl_rtx`` (:doc:`implementation`).
 - The APB master of the testbench leaves an idle cycle between transfers, so a read of a
