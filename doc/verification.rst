@@ -3013,3 +3013,9 @@ this commit. Its two reset checks from X are those described above.
      - small and large
      - fails as it must: ``tready`` and ``tvalid`` are X from the first checked edge,
        and the run stops at the twentieth report
+
+We also ran the RTL testbenches of ``make tbs`` (commit ``c69338c``) with the same test,
+seed and random reset values. In both builds the link-up time, the wire and arbiter
+summaries and the cycle count (5,466 small, 6,143 large) are the same as those of the
+netlist run. The large build's runs both show one FCT frame resent on each wire, four
+aborts and no NACK.
