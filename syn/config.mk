@@ -56,3 +56,8 @@ export MACRO_PLACE_HALO = 2 2
 
 # POWER GRID
 export PDN_TCL = $(SDL_ROOT)/syn/pdn.tcl
+
+# TIMING REPAIR
+# Raises the buffer cap of hold repair after clock tree synthesis and after global routing.
+export PRE_CTS_TCL = $(SDL_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SDL_ROOT)/syn/repair.tcl
