@@ -76,6 +76,13 @@ TB_BUILD_FLAGS := $(TB_FLAGS) $(COV_FLAGS)
 # job slots of the calling make.
 TB_CC_FLAGS := $(subst --binary,--cc --exe --main,$(TB_BUILD_FLAGS)) --output-groups 0
 
+# The Verilator run-time objects (verilated.o and the like) are compiled with the same
+# flags in every testbench, so they go through ccache, when it is installed, and only the
+# first testbench compiles them. The generated files do not, because hashing the
+# precompiled header of a top-level testbench for every file costs more than it saves.
+TB_CACHE := $(if $(shell command -v ccache),ccache)
+TB_CACHE_DIR := $(abspath $(BUILD))/ccache
+
 # folder, model name, Verilator arguments
 define tb_build
 	@mkdir -p $(1)
@@ -84,10 +91,12 @@ define tb_build
 	@cd $(1) && tasks=$$(awk '/^VlCoroutine .*\{$$/ { start = FNR } \
 	  /^}$$/ && start { if (FNR - start > longest) { longest = FNR - start; file = FILENAME } start = 0 } \
 	  END { if (longest > 10000) print file }' $(2)___024root__*.cpp); \
-	  for file in $$tasks; do \
+	  { for file in $$tasks; do \
 	    printf '%s: override private OPT_FAST := -O0\n%s: override private VK_PCH_I_FAST :=\n' \
 	      $${file%.cpp}.o $${file%.cpp}.o; \
-	  done | $(MAKE) --no-print-directory -f $(2).mk -f - $(TB_CXX_OPT) $(2) >> build.log 2>&1 \
+	  done; \
+	  echo '$$(VK_GLOBAL_OBJS): override OBJCACHE := $(TB_CACHE)'; } \
+	  | CCACHE_DIR=$(TB_CACHE_DIR) $(MAKE) --no-print-directory -f $(2).mk -f - $(TB_CXX_OPT) $(2) >> build.log 2>&1 \
 	  || (tail -40 build.log; exit 1)
 endef
 
