@@ -180,15 +180,19 @@ regress: $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_large/Vsdl_tb_top
 # the share of the units whose own tests pass.
 MUTANT_CI_UNITS := lane mlane rtx rrx vcb mac mgmt
 
-# The copies compile without C++ optimization, because each runs one short test and the
-# compile of the top-level testbench takes most of a row's time.
+# Each copy is verilated with the flags of make tbs and starts from the objects of its CI
+# testbench, so only the generated files that its fault changes are compiled, at -O0.
+# The base run of each row's test uses the CI binary. MUTANT_FLAGS are for a copy that
+# the runner builds on its own, when it is called without TB_BUILD.
 MUTANT_FLAGS := $(TB_FLAGS) -CFLAGS -O0
+MUTANT_ENV := MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(MUTANT_FLAGS)" \
+  TB_BUILD=$(BUILD) TB_CC_FLAGS="$(TB_CC_FLAGS)"
 
-mutants:
-	MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(MUTANT_FLAGS)" bash dv/mutants/run.sh all
+mutants: tbs
+	$(MUTANT_ENV) bash dv/mutants/run.sh all
 
-mutants-ci:
-	MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(MUTANT_FLAGS)" bash dv/mutants/run.sh $(MUTANT_CI_UNITS)
+mutants-ci: tbs
+	$(MUTANT_ENV) bash dv/mutants/run.sh $(MUTANT_CI_UNITS)
 
 # RETRY PROTOCOL MODELS (outside CI)
 MODELS := sdl_retry_msg sdl_retry_pipe

@@ -13,6 +13,8 @@ time_limit=${MUTANT_TIME_LIMIT:-1800}
 verilator=${VERILATOR:-verilator}
 tb_flags=${TB_FLAGS:?TB_FLAGS must come from the Makefile}
 units=${*:-all}
+tb_build=${TB_BUILD:-}
+cc_flags=${TB_CC_FLAGS:-}
 
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
@@ -24,7 +26,13 @@ out=$(cd "$out" && pwd)
 # folder. The base build of each testbench fills the cache before its mutants start.
 # Verilator would otherwise join its files into one unit per build job, and one changed
 # line would then recompile half of the testbench, so each file is compiled on its own.
-if [ "${MUTANT_CACHE:-1}" = 1 ] && command -v ccache > /dev/null; then
+# The cache is not used when the copies start from the CI build (below).
+reuse=0
+[ -n "$tb_build" ] && [ -n "$cc_flags" ] && reuse=1
+if [ $reuse = 1 ]; then
+  caching=0
+  output_groups=
+elif [ "${MUTANT_CACHE:-1}" = 1 ] && command -v ccache > /dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR="$out/ccache"
   export CCACHE_BASEDIR="$out"
@@ -60,6 +68,17 @@ testbench() {
   esac
 }
 
+# The CI binary of a test kind under TB_BUILD, built by make tbs from the same rtl/.
+ci_binary() {
+  case "$1" in
+    lane) echo "$tb_build/tb_lane/Vtb_sdl_lane" ;;
+    mlane_rx) echo "$tb_build/tb_mlane_rx/Vtb_sdl_mlane_rx" ;;
+    dll_small | dll_large | mac_small | mac_large) echo "$tb_build/tb_$1/Vtb_sdl_${1%_*}" ;;
+    top_small) echo "$tb_build/tb_small/Vsdl_tb_top" ;;
+    top_large) echo "$tb_build/tb_large/Vsdl_tb_top" ;;
+  esac
+}
+
 # Unit testbenches without a test name run every case and count failures.
 runs_all_cases() {
   [ "$1" = lane ] || [ "$1" = mlane_rx ]
@@ -74,13 +93,73 @@ build_copy() {
     -F "$out/$tb_f" $params --top-module "$top" -o Vsim) > "$dir/build.log" 2>&1
 }
 
+# CI BUILD REUSE
+# With TB_BUILD and TB_CC_FLAGS set, a copy is verilated with the flags of make tbs into a
+# folder of the same relative name as its CI build, so every generated file that the fault
+# leaves alone is identical to the CI one. Those files take the time stamps of the CI files,
+# the CI objects are copied beside them, and make compiles only the files that changed, at
+# -O0. The test then runs on the -O1 objects of make tbs for the rest of the model. A fault
+# that changes a header, like a patch that adds registers, recompiles every file at -O0.
+build_from_ci() {
+  local dir=$1 kind=$2 build_jobs=${3:-1} top tb_f params binary mdir model file name
+  local header=0 changed=()
+  testbench "$kind" || return 2
+  binary=$(ci_binary "$kind")
+  mdir=$(dirname "$binary")
+  model=$(basename "$binary")
+  if [ ! -x "$binary" ]; then
+    echo "no CI binary $binary" > "$dir/build.log"
+    return 1
+  fi
+  ln -sfn "$out/dv" "$dir/dv"
+  mkdir -p "$dir/$mdir"
+  # shellcheck disable=SC2086
+  (cd "$dir" && "$verilator" $cc_flags -Mdir "$mdir" -F rtl/sdl.f -F "$tb_f" $params \
+    --top-module "$top" -o "$model") > "$dir/build.log" 2>&1 || return 1
+
+  # UNCHANGED FILES
+  for file in "$dir/$mdir"/*; do
+    name=${file##*/}
+    case "$name" in *__ver.d | *__verFiles.dat) continue ;; esac
+    if cmp -s "$file" "$mdir/$name"; then
+      touch -r "$mdir/$name" "$file"
+    else
+      changed+=("$name")
+      [[ "$name" == *.h ]] && header=1
+    fi
+  done
+  for file in "$mdir"/*.o "$mdir"/*.d "$mdir"/*.gch; do
+    case "$file" in *__ver.d) continue ;; esac
+    [ -f "$file" ] && cp -p "$file" "$dir/$mdir/"
+  done
+
+  # COMPILE
+  {
+    echo "${changed[*]}" | tr ' ' '\n' | grep '\.cpp$' | sed 's/\.cpp$/.o/' | while read -r name; do
+      printf '%s: override private OPT_FAST := -O0\n%s: override private VK_PCH_I_FAST :=\n' "$name" "$name"
+    done
+  } > "$dir/$mdir/changed.mk"
+  if [ $header = 1 ]; then
+    : > "$dir/$mdir/changed.mk"
+    set -- OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+  else
+    set -- OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+  fi
+  echo "changed: ${changed[*]}" >> "$dir/build.log"
+  (cd "$dir/$mdir" && make --no-print-directory -j "$build_jobs" -f "$model.mk" -f changed.mk \
+    OBJCACHE= "$@" "$model") >> "$dir/build.log" 2>&1 || return 1
+  mkdir -p "$dir/obj"
+  ln -sf "$(cd "$dir/$mdir" && pwd)/$model" "$dir/obj/Vsim"
+}
+
 # Runs the test of a row in a folder and prints PASS, FAIL, ASSERT or TIME LIMIT.
 run_copy() {
-  local dir=$1 kind=$2 name=$3 seed=$4 status
+  local dir=$1 kind=$2 name=$3 seed=$4 extra=${5:-} status
+  # shellcheck disable=SC2086
   if runs_all_cases "$kind"; then
-    timeout "$time_limit" "$dir/obj/Vsim" +SEED=1 > "$dir/run.log" 2>&1 < /dev/null
+    timeout "$time_limit" "$dir/obj/Vsim" +SEED=1 $extra > "$dir/run.log" 2>&1 < /dev/null
   else
-    timeout "$time_limit" "$dir/obj/Vsim" +TEST="$name" +SEED="$seed" > "$dir/run.log" 2>&1 < /dev/null
+    timeout "$time_limit" "$dir/obj/Vsim" +TEST="$name" +SEED="$seed" $extra > "$dir/run.log" 2>&1 < /dev/null
   fi
   status=$?
   if [ $status -eq 124 ]; then
@@ -98,9 +177,11 @@ run_copy() {
 }
 
 # BASE RUNS
-# Each testbench is built once from the unmodified rtl/, which also fills the cache, and
-# every test named by a selected row runs once on it. A kill counts only against a test
-# that passes there.
+# Each testbench is built once from the unmodified rtl/, which fills the cache, and every
+# test named by a selected row runs once on the unmodified rtl/. A kill counts only against
+# a test that passes there. With TB_BUILD set, that run uses the CI binary of make tbs
+# (C++ at -O1, with coverage), which runs the top-level tests about four times faster than
+# the copy at -O0, and its coverage data stays in the base folder.
 base_build() {
   local kind=$1 dir="$out/base/$1" start=$SECONDS
   rm -rf "$dir"
@@ -108,6 +189,8 @@ base_build() {
   cp -r rtl "$dir/rtl"
   if ! testbench "$kind"; then
     echo "UNKNOWN TEST $kind" > "$dir/built"
+  elif [ $reuse = 1 ]; then
+    if [ -x "$(ci_binary "$kind")" ]; then echo BUILT > "$dir/built"; else echo "NOT BUILT" > "$dir/built"; fi
   elif ! build_copy "$dir" "$kind" "$base_jobs"; then
     echo "NOT BUILT" > "$dir/built"
   else
@@ -117,12 +200,21 @@ base_build() {
 }
 
 base_run() {
-  local test=$1 kind name seed built dir result start=$SECONDS
+  local test=$1 kind name seed built dir result binary start=$SECONDS
   read -r kind name seed <<< "$test"
   dir="$out/base/$kind/$(echo "${name:-all} ${seed:-1}" | tr ' ' '_')"
   mkdir -p "$dir"
   built=$(cat "$out/base/$kind/built" 2> /dev/null || echo "NOT BUILT")
-  if [ "$built" != BUILT ]; then
+  if [ -n "$tb_build" ]; then
+    binary=$(ci_binary "$kind")
+    if [ -x "$binary" ]; then
+      mkdir -p "$dir/obj"
+      ln -sf "$(cd "$(dirname "$binary")" && pwd)/$(basename "$binary")" "$dir/obj/Vsim"
+      result=$(run_copy "$dir" "$kind" "$name" "$seed" "+verilator+coverage+file+$dir/coverage.dat")
+    else
+      result="NO CI BINARY $binary"
+    fi
+  elif [ "$built" != BUILT ]; then
     result=$built
   else
     mkdir -p "$dir/obj"
@@ -191,10 +283,17 @@ run_one() {
   fi
 
   # BUILD AND RUN
-  if ! build_copy "$dir" "$kind"; then
+  local built=0 extra=
+  if [ $reuse = 1 ]; then
+    build_from_ci "$dir" "$kind" && built=1
+    extra="+verilator+coverage+file+$dir/coverage.dat"
+  else
+    build_copy "$dir" "$kind" && built=1
+  fi
+  if [ $built = 0 ]; then
     verdict="NOT BUILT"
   else
-    case $(run_copy "$dir" "$kind" "$name" "$seed") in
+    case $(run_copy "$dir" "$kind" "$name" "$seed" "$extra") in
       PASS) verdict=SURVIVED ;;
       ASSERT) verdict="KILLED by an assertion" ;;
       FAIL) verdict="KILLED by a test check" ;;
@@ -265,12 +364,17 @@ done < "$table"
 
 # BASE BUILDS FIRST, THEN BASE RUNS AND MUTANTS SIDE BY SIDE
 # Each base build takes every job, because its C++ files compile in parallel and the cache
-# must be full before its mutants start. Rows of the top-level testbenches go first, because
-# they take longest.
+# must be full before its mutants start. The top-level testbenches build first, and their
+# rows run first, because they take longest. Rows applied as patches go ahead of those,
+# because a patch that adds registers changes the model header, so every generated file
+# misses the cache and the row compiles the whole testbench.
 base_jobs=$jobs
-for kind in "${kinds[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  base_build "$kind" &
+for pass in top other; do
+  for kind in "${kinds[@]}"; do
+    if [[ "$kind" == top_* ]]; then [ $pass = top ] || continue; else [ $pass = other ] || continue; fi
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    base_build "$kind" &
+  done
 done
 wait
 
@@ -278,10 +382,16 @@ for test in "${tests[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   base_run "$test" &
 done
-for pass in top other; do
+for pass in patch top other; do
   for row in "${rows[@]}"; do
     IFS=$'\t' read -r id unit class file line old new test <<< "$row"
-    if [[ "$test" == top_* ]]; then [ $pass = top ] || continue; else [ $pass = other ] || continue; fi
+    if [[ "$file" == *.patch ]]; then
+      [ $pass = patch ] || continue
+    elif [[ "$test" == top_* ]]; then
+      [ $pass = top ] || continue
+    else
+      [ $pass = other ] || continue
+    fi
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
     run_one "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test" &
   done

@@ -40,7 +40,7 @@ register header in `sw/sdl_lnk_regs.h`.
 ## Running
 
 The test command, which `.ci/run` calls with `N` set to the number of cores (`nproc`), is
-`make lint elab && make -jN tbs JOBS=N && make coverage && make synth-ram-check JOBS=N && make formal && make mutants-ci JOBS=N`.
+`make lint elab && make -jN tbs JOBS=N && make coverage && make synth-ram-check JOBS=N && make formal JOBS=N && make mutants-ci JOBS=N`.
 On two cores `.ci/run` took 55 minutes (measured step by step in `doc/verification.rst`, section Continuous integration).
 
 | Target | What it runs |
