@@ -33,16 +33,14 @@ are in the README and in :doc:`verification`.
   builds (RTL of ``98edef6``), but the top-level test has not run on a netlist of either
   build. Its only try, on the small build's netlist of an earlier RTL, was stopped in
   Verilator's C++ compile after 55 minutes beside the other jobs of a shared machine.
-- ``.ci/run`` took 3,294 s (55 minutes) on two cores, measured on a clean clone of commit
-  ``79d721b`` (``taskset -c 0,1``, ``nproc`` 2). That is within the 60-minute limit but
-  not the requirements' half hour. The largest steps are ``make -j2 tbs`` (1,140 s),
-  ``make mutants-ci`` (1,094 s) and ``make coverage`` (904 s), see :doc:`verification`,
+- ``.ci/run`` took 2,437 s (41 minutes) on two cores, measured on a clean clone of commit
+  ``44820b5`` (``taskset -c 0,1``, ``nproc`` 2). That is within the 60-minute limit but
+  not the requirements' half hour. The largest steps are ``make mutants-ci`` (798 s),
+  ``make coverage`` (767 s) and ``make -j2 tbs`` (633 s), see :doc:`verification`,
   section Continuous integration. What remains is mostly the C++ compile of the
-  testbenches and of the top-level mutant copies.
-  The unit testbench build of commit ``827b119`` took ``make -j2 tbs`` from 1,140 s to
-  780 s, but the whole of ``.ci/run`` has not been rerun on two cores since. The later
-  additions (the arbiter check in every test, two mutant rows with top-level copies and
-  the 2-bit proofs) were timed only on five cores, where ``.ci/run`` took 1,240 s.
+  testbenches, the large top-level list and the two mutant rows (m35, m36) that compile a
+  whole top-level testbench. The unchanged ``make coverage`` took 906 s in the run before
+  and 767 s in this one, so the load on the rest of the machine moves the total by minutes.
 
 Not yet tested
 --------------

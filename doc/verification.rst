@@ -2591,22 +2591,24 @@ the same script fills two cores or eight:
        thresholds
    * - ``make synth-ram-check JOBS=N``
      - the mapped RAM wrappers on the macro models
-   * - ``make formal``
-     - the SymbiYosys proofs and their simulation twins
+   * - ``make formal JOBS=N``
+     - the SymbiYosys proofs, ``N`` at a time, and their simulation twins
    * - ``make mutants-ci JOBS=N``
-     - the mutant rows of the units in ``MUTANT_CI_UNITS``
+     - the mutant rows of the units in ``MUTANT_CI_UNITS``, each copy compiled from the
+       objects of ``make tbs``
 
-``run_tests.sh`` and the mutant runner start as many simulations or builds as ``nproc``
-reports. The longest top-level tests (``LONG_TESTS`` in the Makefile) start first, so that
-none of them is left running alone at the end of its list. The script prints the seconds
-of each step.
+``run_tests.sh``, the proofs and the mutant runner start as many simulations, proofs or
+builds as ``nproc`` reports. The longest top-level tests (``LONG_TESTS`` in the Makefile)
+start first, so that none of them is left running alone at the end of its list. The
+script prints the seconds of each step.
 
 Every case of the lists runs in CI. The one random test that runs fewer seeds there is
 ``reconnect``, which ``make test`` runs with seed 17 in each build. ``make regress`` runs
 its whole seed set (17 and 20 to 26) in both builds from ``dv/tests/cases/regress_small.list``
-and ``regress_large.list``. It passed all 16 runs on the testbenches of the measured
-CI run below (``TEST_JOBS=2`` on ``taskset -c 0,1``, 50 s wall, 89 s CPU). The seven seeds
-that left CI took 1 to 4 s each in the small build and 6 to 10 s each in the large one.
+and ``regress_large.list``. It passed all 16 runs on the testbenches of commit
+``c69338c``, whose RTL and tests are those of the measured run below (``TEST_JOBS=1`` on
+one core, 63 s). The seven seeds that left CI took 1 to 2 s each in the small build and 5
+to 8 s each in the large one.
 
 Build and run time
 ~~~~~~~~~~~~~~~~~~
@@ -2640,13 +2642,30 @@ lists. We keep it down in these ways, and none of them removes a test or a check
   testbench signals, and ``no_inline`` for a task in a control file is not supported. A
   ``fork`` around each test group in ``run_test`` did split the coroutine, but the largest
   group still gave 136,000 lines, so that change was not kept.
+- The Verilator run-time objects (``verilated.o`` and four more) are compiled with the
+  same flags in all eight testbenches, so ``make tbs`` compiles them through ``ccache``
+  (cache in ``ccache`` of the build folder) and only the first testbench builds them. They
+  were 24 s of the 33 s that the small MAC testbench took to build on one core.
+- The mutant runner verilates each copy with the flags of ``make tbs`` into a folder of
+  the same relative name as its CI testbench (``build/tb_large``, for example), so every
+  generated file that the fault leaves alone is identical to the CI one. Those files take
+  the time stamps of the CI files, the CI objects are copied beside them, and make
+  compiles only the files that changed, at ``-O0``. Row m28 changed two generated files.
+  The rest of the copy keeps the ``-O1`` objects, so its test runs at about the speed of
+  CI, while the old copies compiled wholly at ``-O0`` took 56 s for ``qos_priority``
+  (seed 41, small build) against 10 s on the CI binary. The base run of each row's test
+  uses the CI binary, so the runner builds no base copy. A fault that adds a variable
+  changes the model header, so every file is compiled at ``-O0``, as in rows m35 and
+  m36, whose patches add registers. Those rows start first. On one core
+  (``taskset -c 2``) the 30 rows of ``make mutants-ci`` gave the same verdicts this way
+  as the run before the change, in 1,816 s.
 
 Measured time
 ~~~~~~~~~~~~~
 
-We ran the whole of ``.ci/run`` on a clean clone of commit ``79d721b`` with an empty home
+We ran the whole of ``.ci/run`` on a clean clone of commit ``44820b5`` with an empty home
 folder, pinned to two cores (``taskset -c 0,1``, so ``nproc`` reported 2), while other jobs
-used the other six cores. It passed in 3,294 s (55 minutes), which is under the 60-minute
+used the other six cores. It passed in 2,437 s (41 minutes), which is under the 60-minute
 limit on two cores but not the requirements' half hour:
 
 .. list-table::
@@ -2656,54 +2675,46 @@ limit on two cores but not the requirements' half hour:
      - Time
      - Notes
    * - ``make lint elab``
-     - 25 s
+     - 24 s
      -
    * - ``make -j2 tbs JOBS=2``
-     - 1,140 s
-     - the two top-level testbenches first, then the six unit testbenches
+     - 633 s
+     - 33 of the 40 run-time objects came from the cache
    * - ``make coverage``
-     - 904 s
-     - unit lists 16 s, small top-level list 110 s, large top-level list 774 s, every test
+     - 767 s
+     - unit lists 14 s, small top-level list 88 s, large top-level list 662 s, every test
        passed, 99.5 % of lines and 99.1 % of branches of ``rtl/``, every cover point of
-       the plan hit except the one in ``dv/coverage/known_unhit.txt``
+       the plan hit
    * - ``make synth-ram-check JOBS=2``
-     - 12 s
+     - 13 s
      -
-   * - ``make formal``
-     - 119 s
-     -
+   * - ``make formal JOBS=2``
+     - 202 s
+     - proofs and cover checks 176 s, simulation twins 26 s
    * - ``make mutants-ci JOBS=2``
-     - 1,094 s
-     - base builds of the top-level copies 327 s (large) and 179 s (small), 28 rows run,
-       26 killed or shown equivalent, m09 and m24 surviving as waived, m29 and m30 listed
-       with their proof outside CI
+     - 798 s
+     - base runs on the CI binaries in the first 35 s, m35 410 s and m36 252 s, 30 rows
+       run, 28 killed or shown equivalent, m09 and m24 surviving as waived, m29 and m30
+       listed with their proof outside CI
    * - total
-     - 3,294 s
+     - 2,437 s
      -
 
-The longest tests of the large list in that run were ``qos_share_100m`` (144 s),
-``qos_share`` (143 s), ``retry_target`` (136 s) and ``lane_ppm`` (48 s). The same steps on
-two cores took 24 minutes (``make -j2 tbs``), 48 minutes (``make coverage``) and 20
-minutes (``make mutants-ci``) before the changes above, 93 minutes in all.
+The longest tests of the large list in that run were ``qos_share_100m`` (121 s),
+``qos_share`` (121 s), ``retry_target`` (97 s) and ``lane_ppm`` (39 s). The proofs left
+neither core idle for more than a few seconds at the end, because they start longest
+first.
 
-After that run the unit testbenches moved to the same build as the top-level ones (commit
-``827b119``). On a clean clone of that commit, ``make -j2 tbs JOBS=2`` alone took 780 s on
-the same two cores against 1,140 s, and the unit lists and the small top-level list then
-passed on those binaries. The whole of ``.ci/run`` has not been run again on two cores
-since, so we expect about 49 minutes for the build of that commit but have not measured it.
-
-Later commits added the arbiter check to every top-level test, the test
-``dll_fresh_outage``, the 2-bit proofs and the mutant rows m35 and m36, each of which builds
-a top-level copy. A whole run on a clean clone of commit ``20738b9`` with an empty home
-folder used five cores (``taskset -c 0,1,3,4,5``, ``nproc`` 5) while a layout ran on two
-others. It passed in 1,240 s: ``make lint elab`` 21 s, ``make -j5 tbs`` 267 s, ``make
-coverage`` 272 s (every list passed, 99.5 % of lines and 99.1 % of branches, every cover
-point of the plan hit), ``make synth-ram-check`` 8 s, ``make formal`` 138 s and ``make
-mutants-ci`` 534 s (m35 and m36 killed by the arbiter check in 273 s and 208 s). The run
-on commit ``553bca7``, which changes only documents against it, used six cores beside the
-layout and two gate-level checks and passed in 1,365 s (``make -j6 tbs`` 206 s, ``make
-coverage`` 281 s, ``make formal`` 220 s, ``make mutants-ci`` 630 s). Neither commit has
-been timed on two cores, so the 60-minute limit there is shown only for ``79d721b``.
+The same script on a clean clone of ``c69338c``, the commit before the last two changes
+above, ran the same way and passed in 3,801 s (63 minutes), over the limit: ``make lint
+elab`` 26 s, ``make -j2 tbs`` 903 s, ``make coverage`` 906 s, ``make synth-ram-check`` 14 s,
+``make formal`` 263 s and ``make mutants-ci`` 1,689 s, of which the six base builds took
+424 s and the base runs at ``-O0`` 198 s. Every mutant verdict was the same in both runs.
+The cached run-time objects save about 80 s of ``make -j2 tbs`` on two cores. We put the
+rest of the difference in that step, and the one in ``make coverage``, whose targets did
+not change, down to the load of the other jobs on the machine, which we did not control.
+Commit ``79d721b``, before the arbiter check, the test ``dll_fresh_outage``, the 2-bit
+proofs and rows m35 and m36, took 3,294 s.
 
 Gate-level simulation
 ---------------------
