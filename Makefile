@@ -76,6 +76,13 @@ TB_BUILD_FLAGS := $(TB_FLAGS) $(COV_FLAGS)
 # job slots of the calling make.
 TB_CC_FLAGS := $(subst --binary,--cc --exe --main,$(TB_BUILD_FLAGS)) --output-groups 0
 
+# The Verilator run-time objects (verilated.o and the like) are compiled with the same
+# flags in every testbench, so they go through ccache, when it is installed, and only the
+# first testbench compiles them. The generated files do not, because hashing the
+# precompiled header of a top-level testbench for every file costs more than it saves.
+TB_CACHE := $(if $(shell command -v ccache),ccache)
+TB_CACHE_DIR := $(abspath $(BUILD))/ccache
+
 # folder, model name, Verilator arguments
 define tb_build
 	@mkdir -p $(1)
@@ -84,10 +91,12 @@ define tb_build
 	@cd $(1) && tasks=$$(awk '/^VlCoroutine .*\{$$/ { start = FNR } \
 	  /^}$$/ && start { if (FNR - start > longest) { longest = FNR - start; file = FILENAME } start = 0 } \
 	  END { if (longest > 10000) print file }' $(2)___024root__*.cpp); \
-	  for file in $$tasks; do \
+	  { for file in $$tasks; do \
 	    printf '%s: override private OPT_FAST := -O0\n%s: override private VK_PCH_I_FAST :=\n' \
 	      $${file%.cpp}.o $${file%.cpp}.o; \
-	  done | $(MAKE) --no-print-directory -f $(2).mk -f - $(TB_CXX_OPT) $(2) >> build.log 2>&1 \
+	  done; \
+	  echo '$$(VK_GLOBAL_OBJS): override OBJCACHE := $(TB_CACHE)'; } \
+	  | CCACHE_DIR=$(TB_CACHE_DIR) $(MAKE) --no-print-directory -f $(2).mk -f - $(TB_CXX_OPT) $(2) >> build.log 2>&1 \
 	  || (tail -40 build.log; exit 1)
 endef
 
@@ -171,15 +180,19 @@ regress: $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_large/Vsdl_tb_top
 # the share of the units whose own tests pass.
 MUTANT_CI_UNITS := lane mlane rtx rrx vcb mac mgmt
 
-# The copies compile without C++ optimization, because each runs one short test and the
-# compile of the top-level testbench takes most of a row's time.
+# Each copy is verilated with the flags of make tbs and starts from the objects of its CI
+# testbench, so only the generated files that its fault changes are compiled, at -O0.
+# The base run of each row's test uses the CI binary. MUTANT_FLAGS are for a copy that
+# the runner builds on its own, when it is called without TB_BUILD.
 MUTANT_FLAGS := $(TB_FLAGS) -CFLAGS -O0
+MUTANT_ENV := MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(MUTANT_FLAGS)" \
+  TB_BUILD=$(BUILD) TB_CC_FLAGS="$(TB_CC_FLAGS)"
 
-mutants:
-	MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(MUTANT_FLAGS)" bash dv/mutants/run.sh all
+mutants: tbs
+	$(MUTANT_ENV) bash dv/mutants/run.sh all
 
-mutants-ci:
-	MUTANT_DIR=$(BUILD)/mutants VERILATOR=$(VERILATOR) TB_FLAGS="$(MUTANT_FLAGS)" bash dv/mutants/run.sh $(MUTANT_CI_UNITS)
+mutants-ci: tbs
+	$(MUTANT_ENV) bash dv/mutants/run.sh $(MUTANT_CI_UNITS)
 
 # RETRY PROTOCOL MODELS (outside CI)
 MODELS := sdl_retry_msg sdl_retry_pipe
