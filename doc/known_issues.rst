@@ -109,9 +109,9 @@ Not yet tested
   These cases are shown by the random simulation twins.
 - ``make formal`` took 6 minutes 59 seconds on one core, one proof at a time, while
   other jobs used the other cores (368 s of it in the proofs and cover checks, 245 s of
-  those in the four new 2-bit runs). It now runs two proofs at a time by default, and in
-  the ``.ci/run`` of commit ``c69338c`` on six cores it took 194 s. It has not been timed on
-  two cores, so the aim of 8 minutes there is not yet shown.
+  those in the four new 2-bit runs). It now runs as many proofs at a time as ``.ci/run``
+  has cores. On two cores it took 263 s in the ``.ci/run`` of commit ``c69338c`` and 202 s
+  in that of ``44820b5``, within the aim of 8 minutes.
 - ``rrx`` in ``make formal`` drives data and FCT frames and ``dll_reset`` only. Received
   ACK, NACK and FULL words, broadcasts and a fall of ``link_up`` are proved by ``rrx_ext``
   in ``make formal-deep``, outside CI, bounded at 18 cycles, on a line that loses no word

@@ -2513,33 +2513,38 @@ when BW_MIN is not below BW_MAX, which the register description forbids. The row
 Runner
 ~~~~~~
 
-The runner first builds each testbench that the selected rows name from the unmodified
-``rtl/``, and runs every named test on it once. A row whose test does not pass there is
-reported as NO BASE and counts as neither killed nor equivalent, because a kill by a test
-that already fails means nothing. The testbench files are copied into the output folder
-when the run starts, so every build of one run sees the same testbench.
+The runner first makes sure that each testbench that the selected rows name exists for
+the unmodified ``rtl/``, and runs every named test on it once. A row whose test does not
+pass there is reported as NO BASE and counts as neither killed nor equivalent, because a
+kill by a test that already fails means nothing. The testbench files are copied into the
+output folder when the run starts, so every build of one run sees the same testbench.
 
-Each mutant is a full Verilator build. When ``ccache`` is installed, the runner compiles
-through it (Verilator's ``OBJCACHE``) with the cache in ``mutants/ccache`` of the build
-folder, so it needs no home folder. The base build fills the cache. Each copy is verilated
-from inside its own folder with relative paths, and Verilator writes one object per C++
-file (``--output-groups 0``), so a mutant recompiles only the files that its line
-changes. Without ``ccache``, or with ``MUTANT_CACHE=0``, every mutant is compiled in full.
-The verdicts do not depend on the cache. The report ends with the seconds each row and
-each base run took and the cache hits of the run.
+``make mutants`` and ``make mutants-ci`` pass the folder of ``make tbs`` (``TB_BUILD``) and
+its Verilator flags (``TB_CC_FLAGS``). The base runs then use the binaries of ``make tbs``
+themselves, so there is no base build. Each copy is verilated with the same flags into a
+folder of the same relative name as its testbench in ``make tbs``. Every generated file
+that the fault leaves alone is then identical to the one of ``make tbs``. It takes that
+file's time stamp, and the objects of ``make tbs`` are copied beside it, so make compiles
+only the files that the fault changed, at ``-O0``. When the fault changes a header, as
+the two late-arbiter patches do by adding registers, every file is compiled again at
+``-O0``. The build log of each row lists the files that changed. The report ends with the
+seconds each row and each base run took.
 
-The runner uses as many jobs as ``nproc`` reports (``MUTANT_JOBS`` overrides it). Each base
-build gets every job, and the rows of the top-level testbenches start before the others,
-because they take longest. ``make mutants`` and ``make mutants-ci`` compile the copies with
-``-O0``, because a row runs one short test and the C++ compile of a top-level testbench
-is most of its time. A row listed in ``dv/mutants/equivalent.tsv`` goes to eqy before it is
+Without ``TB_BUILD`` (``dv/mutants/run.sh`` called on its own) the runner builds each base
+testbench itself and then each copy in full, through ``ccache`` when it is installed, with
+the cache in ``mutants/ccache`` of the build folder. The verdicts do not depend on either
+way of building.
+
+The runner uses as many jobs as ``nproc`` reports (``MUTANT_JOBS`` overrides it). Rows
+applied as patches start first, then the rows of the top-level testbenches, because they
+take longest. A row listed in ``dv/mutants/equivalent.tsv`` goes to eqy before it is
 built. When eqy shows the module unchanged, no test can kill the row and it is not built.
 Otherwise it is built and run like any other row. The wall-clock limit of a row's test is
 1,800 s (``MUTANT_TIME_LIMIT``), high enough for a loaded machine. It never counts as a
 kill.
 
-The table gives the seconds per row of runs with ``MUTANT_JOBS=2`` and ``JOBS=2`` on a
-shared machine (about 22 runnable processes on 8 cores). The two lane runs came one after
+The table gives the seconds per row of earlier runs of the runner on its own, without
+``TB_BUILD``, with ``MUTANT_JOBS=2`` and ``JOBS=2`` on a shared machine (about 22 runnable processes on 8 cores). The two lane runs came one after
 the other and gave the same verdicts. Each row's time covers its copy, build and run, and
 eqy where it applies. Without the cache a large top-level row also pays the full C++
 compile that the base build shows.
