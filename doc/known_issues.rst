@@ -21,14 +21,12 @@ are in the README and in :doc:`verification`.
   a worst case of one or two per VC, because the FCT generator cannot be driven that far
   from the ports.
 - Of the seven blocks of the layout plan, ``sdl_lane`` (RTL of ``801aedb``), ``sdl_rrx``
-  and ``sdl_rtx`` (both RTL of ``eeba19e``) have passed ``make pnr``. ``sdl_rtx`` has changed
-  since by one flip-flop (the copy of the DLL reset register) and has not been laid out
-  again. ``sdl_mlane``, ``sdl_mac``, ``sdl_mgmt`` and the one-VC ``sdl_vcb`` were not run,
-  and the one-VC ``sdl_vcb`` of the present store has not been through the flow's
-  synthesis either. ``make pnr-all`` has not been run as a whole. The summary and table
-  steps of ``syn/pnr_report.tcl`` ran on the finished ``sdl_rrx`` and ``sdl_rtx``, whose
-  final IR analysis also passed with the macro power grid. See :doc:`implementation`,
-  section Layout.
+  and ``sdl_rtx`` (RTL of ``eeba19e``), ``sdl_mlane`` and ``sdl_mac`` (RTL of ``98edef6``)
+  have passed ``make pnr``. ``sdl_rtx`` has changed since by one flip-flop (the copy of the
+  DLL reset register) and has not been laid out again. The one-VC ``sdl_vcb`` passed the
+  flow's synthesis (12,547 cells, 5 macros), placement and clock tree synthesis, and
+  ``sdl_mgmt`` was started, but neither run had finished when these figures were written.
+  ``make pnr-all`` has not been run as a whole. See :doc:`implementation`, section Layout.
 - ``make gls`` has not been run as one command. Its parts passed on the netlists that
   ``make synth`` wrote from the RTL of ``98edef6``: the reset check from X of both builds,
   and the top-level test ``traffic_short`` seed 19 of both builds (``make gls-test-small``
