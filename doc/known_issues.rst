@@ -21,11 +21,11 @@ are in the README and in :doc:`verification`.
   a worst case of one or two per VC, because the FCT generator cannot be driven that far
   from the ports.
 - Of the seven blocks of the layout plan, ``sdl_lane`` (RTL of ``801aedb``), ``sdl_rrx``
-  and ``sdl_rtx`` (RTL of ``eeba19e``), ``sdl_mlane`` and ``sdl_mac`` (RTL of ``98edef6``)
-  have passed ``make pnr``. ``sdl_rtx`` has changed since by one flip-flop (the copy of the
-  DLL reset register) and has not been laid out again. The one-VC ``sdl_vcb`` passed the
-  flow's synthesis (12,547 cells, 5 macros), placement and clock tree synthesis, and
-  ``sdl_mgmt`` was started, but neither run had finished when these figures were written.
+  and ``sdl_rtx`` (RTL of ``eeba19e``), ``sdl_mlane``, ``sdl_mac`` and ``sdl_mgmt`` (RTL of
+  ``98edef6``) have passed ``make pnr``. ``sdl_rtx`` has changed since by one flip-flop (the
+  copy of the DLL reset register) and has not been laid out again. The one-VC ``sdl_vcb``
+  passed the flow's synthesis (12,547 cells, 5 macros), placement and clock tree
+  synthesis, but its run had not finished when these figures were written.
   ``make pnr-all`` has not been run as a whole. See :doc:`implementation`, section Layout.
 - ``make gls`` has not been run as one command. Its parts passed on the netlists that
   ``make synth`` wrote from the RTL of ``98edef6``: the reset check from X of both builds,
