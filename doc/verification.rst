@@ -2870,6 +2870,12 @@ not change, down to the load of the other jobs on the machine, which we did not 
 Commit ``79d721b``, before the arbiter check, the test ``dll_fresh_outage``, the 2-bit
 proofs and rows m35 and m36, took 3,294 s.
 
+The same run on a clean clone of ``6ee57c3``, which adds the layout notes, the gate-level
+results and the extended receive proof of ``make formal-deep`` (outside CI) to ``44820b5``,
+passed in 2,555 s (43 minutes): ``make lint elab`` 22 s, ``make -j2 tbs`` 617 s, ``make
+coverage`` 741 s, ``make synth-ram-check`` 8 s, ``make formal`` 202 s and ``make
+mutants-ci`` 965 s, with the same mutant verdicts and coverage figures.
+
 Gate-level simulation
 ---------------------
 
