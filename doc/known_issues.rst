@@ -24,8 +24,7 @@ are in the README and in :doc:`verification`.
   and ``sdl_rtx`` (RTL of ``eeba19e``), ``sdl_mlane``, ``sdl_mac`` and ``sdl_mgmt`` (RTL of
   ``98edef6``) have passed ``make pnr``. ``sdl_rtx`` has changed since by one flip-flop (the
   copy of the DLL reset register) and has not been laid out again. The one-VC ``sdl_vcb``
-  passed the flow's synthesis (12,547 cells, 5 macros), placement and clock tree
-  synthesis, but its run had not finished when these figures were written.
+  has passed as well, with the hold repair cap raised to 40 % (:doc:`implementation`).
   ``make pnr-all`` has not been run as a whole. See :doc:`implementation`, section Layout.
 - ``make gls`` has not been run as one command. Its parts passed on the netlists that
   ``make synth`` wrote from the RTL of ``98edef6``: the reset check from X of both builds,

@@ -92,11 +92,11 @@ The targets are the requirements' figures, measured in the large build by `make 
 | Layout of `sdl_rrx` alone, same figures | 8,936 of 8,936, 0, +1446 / +2124 ps, +14.9 / +9.9 ps | | `make pnr` |
 | Layout of `sdl_mac` alone, same figures | 22,128 of 22,128, 0, +1388 / +2002 ps, +41.6 / +27.7 ps | | `make pnr` |
 | Layout of `sdl_mgmt` alone, same figures | 17,778 of 17,778, 0, +1579 / +1766 ps, +42.2 / +25.1 ps | | `make pnr` |
-| Layout of `sdl_vcb` (one VC, full-size buffers) | not finished | | `make pnr` |
+| Layout of `sdl_vcb` (one VC, full-size buffers), same figures | 16,262 of 16,262, 0, +1340 / +1727 ps, +65.1 / +12.2 ps | | `make pnr` |
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
 `sdl_rrx` input, measured in the same run. The synthesis and gate-level figures were taken from the RTL of commit 98edef6 (the gate-level tests ran on commit 637558a, whose RTL is the same), the `sdl_lane` layout from
-801aedb, whose `sdl_lane` files are unchanged since, the `sdl_rrx` and `sdl_rtx` layouts from eeba19e (`sdl_rrx` is unchanged since, `sdl_rtx` has since gained the copy of the DLL reset register), and the `sdl_mlane`, `sdl_mac` and `sdl_mgmt` layouts from the RTL of 98edef6. Each block is laid out alone, whole,
+801aedb, whose `sdl_lane` files are unchanged since, the `sdl_rrx` and `sdl_rtx` layouts from eeba19e (`sdl_rrx` is unchanged since, `sdl_rtx` has since gained the copy of the DLL reset register), and the `sdl_mlane`, `sdl_vcb`, `sdl_mac` and `sdl_mgmt` layouts from the RTL of 98edef6. Each block is laid out alone, whole,
 because each is under 40,000 cells. The exception is `sdl_vcb`, which has about 84,000
 cells with eight VCs and is laid out with one VC and the large build's buffer sizes, set by
 `syn/config.mk` (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
