@@ -113,12 +113,7 @@ Not yet tested
   ACK, NACK and FULL words, broadcasts and a fall of ``link_up`` are proved by ``rrx_ext``
   in ``make formal-deep``, outside CI, bounded at 18 cycles, on a line that loses no word
   silently and at one word per cycle. Their simulation twins run in
-  ``make formal-deep-sim``, also outside CI. The proof harness showed a weakness of the protocol
-  itself: an SBF and an SDF with equal parameter fields start the same CRC-16, so words
-  lost without an error word (an SBF inside a data frame, or broadcast words) let
-  broadcast payload pass as data payload or the reverse. The multi-lane layer reports a
-  lost word as an error word, so the case needs a word loss that neither the 8b/10b
-  decoder nor the deskew FIFO reports. ``rrx`` proves the NACK request two cycles after an
+  ``make formal-deep-sim``, also outside CI. ``rrx`` proves the NACK request two cycles after an
   error word. The third cycle, the NACK word loaded by ``sdl_rtx``, is checked by
   ``retry_timing`` of ``make test-dll``, not proved.
 - The two-clock elastic buffer proof assumes equal clock frequencies and moves the
@@ -186,6 +181,22 @@ Weaknesses found by reasoning or by unit harnesses
   +721 ps and +669 ps in the netlist of ``make synth-units-large`` on ``c69338c``. These paths cross three units, so
   the port budgets of a unit-by-unit layout do not bound them. The DLL reset path of the
   same kind is registered in ``sdl_rtx`` (:doc:`implementation`).
+- The frame CRC-16 covers a start word's parameters and payload but not its type character
+  (:doc:`specification`, section Frames), so an SBF and an SDF with equal parameter fields
+  start the same CRC-16. The ``rrx_ext`` proof found two traces in which a word lost
+  without an error word let broadcast payload pass as data payload or the reverse. A real
+  line reports a lost word as an error word, from the 8b/10b decoder or the deskew FIFO.
+  The type characters of SDF (D4.5) and SBF (D27.1) differ in 4 of 10 bits with the same
+  disparity, so exactly four bit errors inside that character swap them with no code,
+  disparity or CRC error. If the parameter field also fits the other type (an SBF with a
+  channel below 8, the delayed flag clear and a number equal to the next D number expected),
+  the broadcast's 8 bytes are delivered on a VC and the data frame of that number is later
+  dropped as a duplicate. Fewer than four errors in a type character give a code error or
+  a character outside the table, which is a framing error, and both start a retry. SFCT and
+  SIF are also four bits from SBF and from each other, and SIF four from SDF. Which of
+  those swaps pass the receiver's checks was not worked out. Starting the CRC-16 from a
+  value that depends on the start word's type would close the case. That is a change of
+  the protocol's frame check, so it was not made.
 - The APB master of the testbench leaves an idle cycle between transfers, so a read of a
   slot table entry right behind a write to it is never driven at the top level. The read
   port's forwarding of that write is checked only in the ``sdl_mac`` unit testbench and by
