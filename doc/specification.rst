@@ -17,22 +17,6 @@ The design is seven units on one core clock, plus one recovered receive clock pe
    sdl_mac:  words ready (vcb) + credit (FCTs from rrx) + slot table -> grant to rtx
    sdl_mgmt: APB4 registers, counters and interrupt for all units
 
-.. toctree::
-   :maxdepth: 1
-
-   interface
-   lane
-   mlane
-   rtx
-   rrx
-   vcb
-   mac
-   retry_model
-   implementation
-   verification
-   design_review
-   known_issues
-
 Builds
 ------
 
