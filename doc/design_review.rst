@@ -12,7 +12,7 @@ it. ``make test-lane``, ``make test-dll``, ``make test-top`` and ``make test-lar
 CI inside ``make coverage``, and ``make formal`` runs in CI as well. Every test and proof
 named here under one of these targets passed in the ``.ci/run`` of commit ``c69338c``.
 ``make regress`` and ``make synth`` run outside CI, and ``make regress`` last ran on the
-testbenches of commit ``79d721b``, where all 16 runs passed. A covering test that fails is
+testbenches of commit ``c69338c``, where all 16 runs passed. A covering test that fails is
 listed in :doc:`known_issues`.
 
 .. list-table::

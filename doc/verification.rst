@@ -940,12 +940,12 @@ room:
   read and clear rules were both off by the same cycle would pass.
 - LANE_LOS and LANE_FAULT are taken to come from one event pulse, and the test finds the
   cycle of each separately.
-- CREDIT_VIOL counts "received data frames on VC v that broke the credit rule", while
-  :doc:`vcb` reports a credit violation once per packet cut or dropped. The test makes
-  the violating words one frame and one packet, so both readings give 1. A frame that
-  carries several packets beyond the credit is left open by the documents.
+- CREDIT_VIOL counts packets that lose words to a full RX buffer, once per packet cut or
+  dropped, as :doc:`registers` and :doc:`vcb` both state. The test makes the violating
+  words one frame and one packet, so it expects 1. A frame that carries words of several
+  such packets is not tested.
 - A far end that announces more credit than the build's receive buffer trips the
-  ``sdl_mac`` assertion on the credit bound (see :doc:`mac`, "Assertions"), so the test
+  ``sdl_mac`` assertion on the credit bound (see :doc:`mac`, "Rules for the neighbours"), so the test
   forges credit only up to the buffer size.
 - ``slot_mask_write`` allows 48 cycles from the mask taking force to the SDF on the
   lane monitor, so a mask that takes force a few cycles late passes.
@@ -1772,9 +1772,9 @@ longest first. In one run from an empty build folder on one core (``taskset``,
 cores, the proofs took 24 s (``retry``), 107 s (``retry_wrap``), 42 s (``rrx``), 76 s
 (``rrx_wrap``) and 27 s for the other four together, the cover checks 92 s in all (49 s of
 it ``rrx_wrap_cover``), and the whole target with the Verilator build and the simulation
-twins 6 minutes 59 seconds. That is 368 s of proofs, so on two cores we expect the proofs
-to take about 3 minutes, but ``make formal`` has not been timed on two cores. ``make
-formal-deep`` is not part of CI. One run on one core (``FORMAL_JOBS=1``) took 14 minutes
+twins 6 minutes 59 seconds. That is 368 s of proofs. On two cores ``make formal`` took
+263 s and 202 s in the ``.ci/run`` of commits ``c69338c`` and ``44820b5`` (see
+`Measured time`_). ``make formal-deep`` is not part of CI. One run on one core (``FORMAL_JOBS=1``) took 14 minutes
 24 seconds, of which 719 s for ``retry_wrap_prove``, 137 s for ``retry_deep`` and 8 s for
 ``retry_deep_cover``. With ``rrx_ext`` and ``rrx_ext_cover`` added, a second run on one core
 (``taskset``, ``FORMAL_JOBS=1``, ``JOBS=1``) while other jobs loaded the other cores took
