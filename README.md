@@ -65,7 +65,7 @@ OpenROAD flow scripts for `make synth`, and rumur for `make model`.
 
 ## Measured results
 
-The targets are the requirements' figures, measured in the large build by `make test-large`, run inside `make coverage` by `.ci/run` on commit c69338c. Commit 20738b9, whose RTL and testbench are the same, gave the same figures.
+The targets are the requirements' figures, measured in the large build by `make test-large`. The retry, broadcast, share, slot start and `qos_single_100m` figures come from its run inside `make coverage` in the `.ci/run` of commit c69338c, and commit 20738b9, whose RTL and testbench are the same, gave the same figures. The latency and throughput figures come from `make test-large` on commit 725e290, built without coverage (see `doc/implementation.rst`). The RTL has changed since then only by the copy of the DLL reset register in `sdl_rtx`.
 
 | Figure | Measured | Target | Test |
 |---|---|---|---|
@@ -76,7 +76,7 @@ The targets are the requirements' figures, measured in the large build by `make 
 | Share of each VC against its reservation, 10,000 frames, one priority | 0.16 % worst | 2 % | `qos_share`, `qos_share_100m` |
 | Slot start, slot boundary to SDF at the PHY, boundary inside a maximum frame | 12 cycles (`slot_tick`), 17 (timer) | 49 | `qos_slot_tick`, `qos_slot_timer` |
 | Payload throughput, four lanes, all VCs saturated, each direction | 18.1 Gb/s | | `throughput` |
-| One VC alone over the 100 m cable (credit-bound) | 13.2 Gb/s | | `throughput_100m` |
+| One VC alone over the 100 m cable (credit-bound) | 13.2 Gb/s | | `throughput_100m`, `qos_single_100m` |
 
 | Figure | Large build | Small build | Measured by |
 |---|---|---|---|
@@ -96,7 +96,7 @@ The targets are the requirements' figures, measured in the large build by `make 
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
 `sdl_rrx` input, measured in the same run. The synthesis and gate-level figures were taken from the RTL of commit 98edef6 (the gate-level tests ran on commit 637558a, whose RTL is the same), the `sdl_lane` layout from
-801aedb, whose `sdl_lane` files are unchanged since, the `sdl_rrx` and `sdl_rtx` layouts from eeba19e (`sdl_rrx` is unchanged since, `sdl_rtx` has since gained the copy of the DLL reset register), and the `sdl_mlane`, `sdl_vcb`, `sdl_mac` and `sdl_mgmt` layouts from the RTL of 98edef6. Each block is laid out alone, whole,
+801aedb, whose `sdl_lane` logic is unchanged since (only the guards of its assertions were touched), the `sdl_rrx` and `sdl_rtx` layouts from eeba19e (`sdl_rrx` is unchanged since, `sdl_rtx` has since gained the copy of the DLL reset register), and the `sdl_mlane`, `sdl_vcb`, `sdl_mac` and `sdl_mgmt` layouts from the RTL of 98edef6. Each block is laid out alone, whole,
 because each is under 40,000 cells. The exception is `sdl_vcb`, which has about 84,000
 cells with eight VCs and is laid out with one VC and the large build's buffer sizes, set by
 `syn/config.mk` (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
