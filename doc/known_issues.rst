@@ -34,8 +34,8 @@ are in the README and in :doc:`verification`.
   (:doc:`verification`, section Gate-level simulation). Only one seed of one test has run
   on a netlist.
 - ``.ci/run`` took 2,437 s (41 minutes) on two cores, measured on a clean clone of commit
-  ``44820b5`` (``taskset -c 0,1``, ``nproc`` 2). That is within the 60-minute limit but
-  not the requirements' half hour. The largest steps are ``make mutants-ci`` (798 s),
+  ``44820b5`` (``taskset -c 0,1``, ``nproc`` 2). That is over the half hour that the
+  requirements aim at. The largest steps are ``make mutants-ci`` (798 s),
   ``make coverage`` (767 s) and ``make -j2 tbs`` (633 s), see :doc:`verification`,
   section Continuous integration. What remains is mostly the C++ compile of the
   testbenches, the large top-level list and the two mutant rows (m35, m36) that compile a

@@ -1791,7 +1791,7 @@ Receive control words, broadcasts and link_up
 
 ``rrx_ext`` and ``rrx_ext_cover`` run the ``rrx`` harness with its parameter ``EXTENDED``
 set, at 3-bit numbers. They are slower than the ``rrx`` pair and add cases that CI does
-not need on every landing, so ``make formal-deep`` runs them. With ``EXTENDED`` clear the
+not need on every run, so ``make formal-deep`` runs them. With ``EXTENDED`` clear the
 new sender state is constant and the new inputs are unused, so the netlists of ``rrx`` and
 ``rrx_wrap`` keep the latches and gates they had before (3,142 latches and 43,686 AND gates
 for ``rrx``).
@@ -2819,8 +2819,8 @@ Measured time
 
 We ran the whole of ``.ci/run`` on a clean clone of commit ``44820b5`` with an empty home
 folder, pinned to two cores (``taskset -c 0,1``, so ``nproc`` reported 2), while other jobs
-used the other six cores. It passed in 2,437 s (41 minutes), which is under the 60-minute
-limit on two cores but not the requirements' half hour:
+used the other six cores. It passed in 2,437 s (41 minutes), which is over the half hour that the
+requirements aim at:
 
 .. list-table::
    :header-rows: 1
@@ -2860,7 +2860,7 @@ neither core idle for more than a few seconds at the end, because they start lon
 first.
 
 The same script on a clean clone of ``c69338c``, the commit before the last two changes
-above, ran the same way and passed in 3,801 s (63 minutes), over the limit: ``make lint
+above, ran the same way and passed in 3,801 s (63 minutes): ``make lint
 elab`` 26 s, ``make -j2 tbs`` 903 s, ``make coverage`` 906 s, ``make synth-ram-check`` 14 s,
 ``make formal`` 263 s and ``make mutants-ci`` 1,689 s, of which the six base builds took
 424 s and the base runs at ``-O0`` 198 s. Every mutant verdict was the same in both runs.
