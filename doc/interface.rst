@@ -7,7 +7,9 @@ response structs of its ports. The build tops fix both. ``sdl_codec_large`` sets
 ``SDL_CFG_LARGE`` (NL 4, DP 2, NV 8) and ``sdl_axis64_req_t``, and ``sdl_codec_small`` sets
 ``SDL_CFG_SMALL`` (NL 1, DP 1, NV 2) and ``sdl_axis32_req_t``. The other five structs are
 the same in both builds, and the buffer sizes are given in :doc:`specification`, section
-Builds. Every port is on ``clk`` except where the table says otherwise.
+Builds. Every port is on ``clk`` except where the table says otherwise. The width of a
+struct port is that of its packed struct, with the fields in the order of the parameter
+table, first field most significant.
 
 Parameters
 ----------
@@ -90,23 +92,23 @@ Ports
      - loss of signal from the PHY, asynchronous
    * - ``s_axis_req[v]``, ``s_axis_rsp[v]``
      - in, out
-     - NV
+     - NV x 75 (large) or NV x 39 (small), NV x 1
      - AXI4-Stream slave per VC, packets to send
    * - ``m_axis_req[v]``, ``m_axis_rsp[v]``
      - out, in
-     - NV
+     - NV x 75 (large) or NV x 39 (small), NV x 1
      - AXI4-Stream master per VC, packets received
    * - ``s_bc_req``, ``s_bc_rsp``
      - in, out
-     - 1
+     - 73, 1
      - broadcast to send (``delayed`` ignored)
    * - ``m_bc_req``, ``m_bc_rsp``
      - out, in
-     - 1
+     - 73, 1
      - broadcast received, ``delayed`` set when it was resent or waited for a retry
    * - ``apb_req``, ``apb_rsp``
      - in, out
-     - 1
+     - 54, 34
      - APB4 register port
    * - ``slot_tick``
      - in
