@@ -22,14 +22,27 @@ over four 6.25 Gbaud lanes and is written in SystemVerilog for a 312.5 MHz core 
 
 ## Features
 
-- One to four lanes with comma alignment, 8b/10b coding, an elastic buffer per lane on its
-  recovered clock, the eleven-state lane initialization state machine (AutoStart, receive
-  polarity inversion, Standby, loss of signal) and a leaky-bucket error counter.
-- Striping, deskew and lane masks with ALIGN columns protected by a CRC-8.
-- Data, broadcast, flow-control and idle frames with CRC-16, two sequence spaces with
-  polarity, cumulative ACK, NACK-driven resend and separate retry buffers.
-- Eight VCs with AXI4-Stream ports, word credit, a medium access controller with eight
-  priority levels, bandwidth credit and 64 time slots.
+- One to four lanes with comma alignment, 8b/10b coding with running disparity, an elastic
+  buffer per lane on its recovered clock with CC word insertion and deletion, the
+  eleven-state lane initialization state machine with the INIT1/INIT2/INIT3 handshake
+  (AutoStart, receive polarity inversion, Standby, loss of signal) and a leaky-bucket error
+  counter that disconnects a lane when it overflows.
+- Control words that start with the K28.7 comma, with type characters that differ in at
+  least 4 bits.
+- Striping across the active lanes, deskew of up to 8 words on ALIGN columns protected by a
+  CRC-8, and graceful degradation to the remaining lanes when one fails, with retry
+  restoring any frame caught in the change.
+- Data frames of up to 256 bytes, with packets segmented across them, and broadcast,
+  flow-control and idle frames, each with a CRC-16.
+- Retry with two sequence spaces (data and broadcast) and a polarity bit that flips with
+  each retry episode, a NACK on any disparity, CRC or sequence error, cumulative ACKs at
+  least 16 words apart, the FULL word, and separate retry buffers for data frames,
+  broadcasts and flow-control tokens.
+- An 8-byte broadcast port whose frames go ahead of resends, with delayed broadcasts flagged
+  at the far end.
+- Eight VCs with AXI4-Stream ports (`tlast` ends a packet, `tuser` marks an errored end),
+  word credit from flow-control tokens, and a medium access controller with eight priority
+  levels, bandwidth credit with over-use and under-use flags, and 64 time slots.
 - APB4 registers, error counters and an interrupt.
 
 Two builds come from the same RTL: `sdl_codec_large` (4 lanes, 64-bit datapath, 8 VCs)
