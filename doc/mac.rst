@@ -181,8 +181,8 @@ Single-VC throughput
 
 Credit comes back only when the far end has drained words and sent an FCT. With 2 KiB of
 receive buffer per VC and a 100 m cable, credit returns about 480 cycles after it is spent,
-so one VC alone is limited to about 11 Gb/s. The full link rate needs two or more VCs with
-data.
+so one VC alone is limited to about 11 Gb/s. ``qos_single_100m`` (``make test-large``)
+measured 13.2 Gb/s, above this estimate. The full link rate needs two or more VCs with data.
 
 Slot start latency
 ------------------
@@ -190,8 +190,9 @@ Slot start latency
 We count the path from the first cycle of a new slot (``slot_cut``) to the SDF of the
 slot's VC on ``tx_data`` in the large build. The VC is alone in its slot and has words and
 credit, the boundary falls inside another VC's maximum frame, every RX VC owes FCTs and a
-broadcast is pending. This is a count from the RTL, not a measurement. No make target
-measures it yet.
+broadcast is pending. This is a count from the RTL. The measured figures, from
+``qos_slot_tick`` and ``qos_slot_timer`` in ``make test-large``, are in :doc:`verification`,
+section Scheduler model and tests.
 
 - The cut held in ``sdl_rtx`` acts in the cycle after ``slot_cut``, and its END takes one
   word.

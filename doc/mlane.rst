@@ -194,7 +194,8 @@ recall would need to know one cycle earlier that the lane is about to leave, whi
 lane state machine has (its next state) but ``sdl_lane_stat_t`` does not carry. The path
 is the state compare, the mask update, a CRC-8 over the four mask bits (two levels of XOR,
 because the CRC is linear in them) and a 2-to-1 multiplexer in front of the lane word
-register. This path has not been timed on its own by ``make synth``. Carrying the lane's
+register. ``make synth`` reports it as a watched path (see the synthesis results in
+:doc:`implementation`). Carrying the lane's
 next state in ``sdl_lane_stat_t`` would let the column be chosen with the new mask in the
 cycle before the strobe and remove the recall multiplexer. A lane that still sends the
 column of the strobe at which it leaves Active would remove the recall altogether, at the
