@@ -34,8 +34,8 @@ are in the README and in :doc:`verification`.
   (:doc:`verification`, section Gate-level simulation). Only one seed of one test has run
   on a netlist.
 - ``.ci/run`` took 2,437 s (41 minutes) on two cores, measured on a clean clone of commit
-  ``44820b5`` (``taskset -c 0,1``, ``nproc`` 2). That is within the 60-minute limit but
-  not the requirements' half hour. The largest steps are ``make mutants-ci`` (798 s),
+  ``44820b5`` (``taskset -c 0,1``, ``nproc`` 2). That is over the half hour that the
+  requirements aim at. The largest steps are ``make mutants-ci`` (798 s),
   ``make coverage`` (767 s) and ``make -j2 tbs`` (633 s), see :doc:`verification`,
   section Continuous integration. What remains is mostly the C++ compile of the
   testbenches, the large top-level list and the two mutant rows (m35, m36) that compile a
@@ -145,7 +145,7 @@ Weaknesses found by reasoning or by unit harnesses
   words, and so a NACK, up to 64 cycles before it leaves Active, so our ALIGN follows our
   NACK in that case (still one episode by reasoning). The column recall path makes
   ``lane_stat`` to ``lane_tx_word`` combinational for one cycle, with +2374 ps of slack in
-  the large build and +2775 ps in the small one (``make synth``).
+  the large build and +2775 ps in the small one (``make synth`` on ``801aedb``).
 - ``sdl_rtx``: FULL is also sent while the main stream idles with less than 64 words of
   retry space free and a D frame unacknowledged, even when no VC has data waiting,
   because ``sdl_rtx`` cannot see data that ``sdl_mac`` does not grant. Broadcast frames

@@ -22,14 +22,27 @@ over four 6.25 Gbaud lanes and is written in SystemVerilog for a 312.5 MHz core 
 
 ## Features
 
-- One to four lanes with comma alignment, 8b/10b coding, an elastic buffer per lane on its
-  recovered clock, the eleven-state lane initialization state machine (AutoStart, receive
-  polarity inversion, Standby, loss of signal) and a leaky-bucket error counter.
-- Striping, deskew and lane masks with ALIGN columns protected by a CRC-8.
-- Data, broadcast, flow-control and idle frames with CRC-16, two sequence spaces with
-  polarity, cumulative ACK, NACK-driven resend and separate retry buffers.
-- Eight VCs with AXI4-Stream ports, word credit, a medium access controller with eight
-  priority levels, bandwidth credit and 64 time slots.
+- One to four lanes with comma alignment, 8b/10b coding with running disparity, an elastic
+  buffer per lane on its recovered clock with CC word insertion and deletion, the
+  eleven-state lane initialization state machine with the INIT1/INIT2/INIT3 handshake
+  (AutoStart, receive polarity inversion, Standby, loss of signal) and a leaky-bucket error
+  counter that disconnects a lane when it overflows.
+- Control words that start with the K28.7 comma, with type characters that differ in at
+  least 4 bits.
+- Striping across the active lanes, deskew of up to 8 words on ALIGN columns protected by a
+  CRC-8, and graceful degradation to the remaining lanes when one fails, with retry
+  restoring any frame caught in the change.
+- Data frames of up to 256 bytes, with packets segmented across them, and broadcast,
+  flow-control and idle frames, each with a CRC-16.
+- Retry with two sequence spaces (data and broadcast) and a polarity bit that flips with
+  each retry episode, a NACK on any disparity, CRC or sequence error, cumulative ACKs at
+  least 16 words apart, the FULL word, and separate retry buffers for data frames,
+  broadcasts and flow-control tokens.
+- An 8-byte broadcast port whose frames go ahead of resends, with delayed broadcasts flagged
+  at the far end.
+- Eight VCs with AXI4-Stream ports (`tlast` ends a packet, `tuser` marks an errored end),
+  word credit from flow-control tokens, and a medium access controller with eight priority
+  levels, bandwidth credit with over-use and under-use flags, and 64 time slots.
 - APB4 registers, error counters and an interrupt.
 
 Two builds come from the same RTL: `sdl_codec_large` (4 lanes, 64-bit datapath, 8 VCs)
@@ -65,7 +78,7 @@ OpenROAD flow scripts for `make synth`, and rumur for `make model`.
 
 ## Measured results
 
-The targets are the requirements' figures, measured in the large build by `make test-large`, run inside `make coverage` by `.ci/run` on commit c69338c. Commit 20738b9, whose RTL and testbench are the same, gave the same figures.
+The targets are the requirements' figures, measured in the large build by `make test-large`. The retry, broadcast, share, slot start and `qos_single_100m` figures come from its run inside `make coverage` in the `.ci/run` of commit c69338c, and commit 20738b9, whose RTL and testbench are the same, gave the same figures. The latency and throughput figures come from `make test-large` on commit 725e290, built without coverage (see `doc/implementation.rst`). The RTL has changed since then only by the copy of the DLL reset register in `sdl_rtx`.
 
 | Figure | Measured | Target | Test |
 |---|---|---|---|
@@ -76,7 +89,7 @@ The targets are the requirements' figures, measured in the large build by `make 
 | Share of each VC against its reservation, 10,000 frames, one priority | 0.16 % worst | 2 % | `qos_share`, `qos_share_100m` |
 | Slot start, slot boundary to SDF at the PHY, boundary inside a maximum frame | 12 cycles (`slot_tick`), 17 (timer) | 49 | `qos_slot_tick`, `qos_slot_timer` |
 | Payload throughput, four lanes, all VCs saturated, each direction | 18.1 Gb/s | | `throughput` |
-| One VC alone over the 100 m cable (credit-bound) | 13.2 Gb/s | | `throughput_100m` |
+| One VC alone over the 100 m cable (credit-bound) | 13.2 Gb/s | | `throughput_100m`, `qos_single_100m` |
 
 | Figure | Large build | Small build | Measured by |
 |---|---|---|---|
@@ -96,7 +109,7 @@ The targets are the requirements' figures, measured in the large build by `make 
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
 `sdl_rrx` input, measured in the same run. The synthesis and gate-level figures were taken from the RTL of commit 98edef6 (the gate-level tests ran on commit 637558a, whose RTL is the same), the `sdl_lane` layout from
-801aedb, whose `sdl_lane` files are unchanged since, the `sdl_rrx` and `sdl_rtx` layouts from eeba19e (`sdl_rrx` is unchanged since, `sdl_rtx` has since gained the copy of the DLL reset register), and the `sdl_mlane`, `sdl_vcb`, `sdl_mac` and `sdl_mgmt` layouts from the RTL of 98edef6. Each block is laid out alone, whole,
+801aedb, whose `sdl_lane` logic is unchanged since (only the guards of its assertions were touched), the `sdl_rrx` and `sdl_rtx` layouts from eeba19e (`sdl_rrx` is unchanged since, `sdl_rtx` has since gained the copy of the DLL reset register), and the `sdl_mlane`, `sdl_vcb`, `sdl_mac` and `sdl_mgmt` layouts from the RTL of 98edef6. Each block is laid out alone, whole,
 because each is under 40,000 cells. The exception is `sdl_vcb`, which has about 84,000
 cells with eight VCs and is laid out with one VC and the large build's buffer sizes, set by
 `syn/config.mk` (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
