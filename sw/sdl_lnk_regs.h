@@ -2,7 +2,7 @@
 #define SDL_LNK_REGS_H
 
 /* Byte offsets from the base of the Sadalsuud-LNK register block. Every register is
- * 32 bits wide and must be accessed as a whole aligned word. */
+ * 32 bits wide and word aligned. */
 
 /* GLOBAL */
 #define SDL_LNK_CONFIG                 0x000u
