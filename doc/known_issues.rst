@@ -63,9 +63,13 @@ Not yet tested
 - Counter saturation cannot be reached in simulation, because the counters are 32 bits
   wide and read-only and nothing presets them. ``sdl_mgmt_counter`` saturating (lines 25
   and 26) gives the two uncovered lines of ``sdl_mgmt``.
-- The same-cycle register rules are tested with loss-of-signal events only
-  (``same_cycle``). The BW_LIMIT rule is stated at the internal ``frame_done`` input,
-  which the ports do not show to the cycle, so it is not tested.
+- The same-cycle register rules are tested at the top level with loss-of-signal events
+  only (``same_cycle``). The BW_LIMIT rule is stated at the internal ``frame_done`` input,
+  which the ports do not show to the cycle. It is tested at the ``ctrl`` input of
+  ``sdl_mac`` by the ``bw_limit`` test of the unit testbench (``make test-mac``), which
+  reads "the limits that hold in the cycle after" as the ``ctrl`` limits of that cycle.
+  The delay from a BW_LIMIT write to ``ctrl`` is given in no document and is not tested,
+  so the rule as software sees it is not checked.
 - The two-lane stall case of the ``sdl_mlane`` receive unit testbench, which shows that
   two stripe errors in one cycle give one STRIPE_ERR step, finds the cycle of the two
   stalls from the internal ``stall`` vector of ``sdl_mlane_rx``. STRIPE_ERR itself is not

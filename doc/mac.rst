@@ -220,6 +220,26 @@ no VC sends beyond the credit that the far end announced. The ``share`` test run
 frames with every VC at one priority and saturated, and fails when a VC's share of the
 words is more than 2 % of its reservation away from it.
 
+The ``bw_limit`` test checks the rule of :doc:`registers` that a bandwidth credit update
+uses the limits that hold in the cycle after its ``frame_done``. It does not use the cycle
+model. Its expected values are worked out in the testbench from the formula of the
+Bandwidth credit section, with the limits that ``ctrl`` carries in cycle f + 1 for a
+``frame_done`` in cycle f. The test runs 16 cases, each from reset. In each case one
+``frame_done`` of VC1 lands on a counter that the clamp decides, and VC1's limits change
+once, in cycle f - 1, f, f + 1 or f + 2. The four changes are:
+
+- the minimum raised from -12,000 to -6,000 and lowered from -6,000 to -12,000, with the
+  counter at 0 and a 64-word frame (-8,192 before the clamp);
+- the maximum lowered from 32,767 to 4,000 and raised from 4,000 to 32,767, with the
+  counter at 8,192 from a frame of VC0 and a 16-word frame (6,144 before the clamp).
+
+The over-use pulses are compared in every cycle. The counter is then read back by a
+one-word frame of VC1 with the minimum set 128 below the lower of the two possible
+results, so an over-use pulse follows only from that result. A case in which both sets of
+limits would give the same counter is reported as an error. The test reads the limits at
+the ``ctrl`` port and says nothing about the delay from a BW_LIMIT write to ``ctrl``, which
+no document gives.
+
 Rules for the neighbours
 ------------------------
 

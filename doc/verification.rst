@@ -959,8 +959,11 @@ Not covered
 - Counter saturation at ``0xFFFFFFFF``. The counters are 32 bits wide and cannot be
   written, and the documents give no way to preset them, so saturation cannot be reached
   in simulation.
-- A write to BW_LIMIT in the cycle of a bandwidth credit update. The rule is stated at
-  the ``frame_done`` input of ``sdl_mac``, which the ports do not show to the cycle.
+- A write to BW_LIMIT next to a bandwidth credit update, seen from the APB port. The rule
+  is stated at the ``frame_done`` input of ``sdl_mac``, which the ports do not show to the
+  cycle, and no document gives the delay from a BW_LIMIT write to the ``ctrl`` input of
+  ``sdl_mac``. The rule is checked at that input by the ``bw_limit`` test of the
+  ``sdl_mac`` unit testbench (see `Medium access controller unit testbench`_).
 - The same-cycle rules for events other than a loss of signal.
 - An AXI4-Stream transfer in the first cycle after a receive reset is not checked on its
   own. Receive resets do not touch the ports, and the scoreboard checks the traffic.
@@ -1120,6 +1123,22 @@ Adding ``-GLARGE=1`` builds the large set. Without ``+TEST`` the binary runs eve
 ``dv/unit/dll/dll.list`` (or of ``+LIST=file``) in one process and ends with
 ``N passed, N failed``. An assertion in the design stops that process, so the per-case run
 is the one to use when the design fails.
+
+Medium access controller unit testbench
+---------------------------------------
+
+The ``sdl_mac`` unit testbench and its tests are described in :doc:`mac`, section Unit
+testbench. ``make test-mac`` builds it in both builds and runs ``dv/unit/mac/mac.list`` in
+each.
+
+The ``bw_limit`` test checks the BW_LIMIT rule of :doc:`registers` at the ``ctrl`` input
+of ``sdl_mac``, with its expected values taken from the formula of :doc:`mac` and not from
+the cycle model. It passed in both builds in ``make test-mac``, with 12 over-use pulses in
+its 16 cases, each in its expected cycle. Its check was made to fail twice in a scratch
+copy of the test. An expectation that takes the limits of cycle f gave 6 errors, all in
+the cases with the change in cycle f + 1, and one that takes the limits of cycle f + 2 gave
+6 errors, all in the cases with the change in cycle f + 2. The rule as seen from the APB
+port is not tested (see `Not covered`_).
 
 Scheduler model and tests
 -------------------------

@@ -528,6 +528,9 @@ module tb_sdl_mac;
         knobs.under_time = 30 + rand_below(200);
         knobs.fct_rate = 50;
       end
+      "bw_limit": begin
+        knobs.cycles = 0;
+      end
       "abort": begin
         knobs.abort_rate = 15;
         knobs.slot_period = 60;
@@ -603,7 +606,8 @@ module tb_sdl_mac;
       end
     end
 
-    run_cycles(knobs.cycles);
+    if (test_name == "bw_limit") bw_limit_cases();
+    else run_cycles(knobs.cycles);
 
     if (knobs.measure_share) check_share();
     if (takes == 0) tb_error("no grant was taken");
@@ -666,6 +670,259 @@ module tb_sdl_mac;
           begin
         tb_error($sformatf("VC %0d share %f outside 2 %% of %f", v, share, target));
       end
+    end
+  endtask
+
+  // BW_LIMIT WRITE AGAINST A BANDWIDTH CREDIT UPDATE
+  // The registers chapter gives the rule that an update uses the limits that hold in the
+  // cycle after its frame_done, and the MAC chapter gives no cycle for the limits. We read
+  // it at this port as the ctrl.bw_max and ctrl.bw_min values driven in cycle f + 1 for a
+  // frame_done in cycle f. How many cycles sdl_mgmt puts between a register write and ctrl
+  // is not given, so this case says nothing about the rule at the APB port. The over-use
+  // rule does not say whether "above bw_min" means the old or the new minimum, so the
+  // counter starts above both. The reservations stay constant because no document says in
+  // which cycle they are read.
+  typedef int bw_vec_t[MAX_VCS];
+  typedef enum {
+    MIN_RAISED,
+    MIN_LOWERED,
+    MAX_LOWERED,
+    MAX_RAISED
+  } bw_kind_e;
+
+  localparam int unsigned BW_VC = 1;  // VC whose limits change
+  localparam int unsigned BW_OTHER = 0;
+  localparam int BW_NO_CHANGE = 99;  // change offset that never comes
+
+  bw_vec_t bw_expect;  // counters by the rules of the MAC chapter
+  bit bw_pending = 0;  // frame_done in the cycle before
+  int unsigned bw_pending_vc;
+  int unsigned bw_pending_words;
+  int unsigned retry_used;
+
+  function automatic bw_vec_t bw_limit_max();
+    bw_vec_t limit;
+    foreach (limit[v]) limit[v] = int'($signed(ctrl.bw_max[v]));
+    return limit;
+  endfunction
+
+  function automatic bw_vec_t bw_limit_min();
+    bw_vec_t limit;
+    foreach (limit[v]) limit[v] = int'($signed(ctrl.bw_min[v]));
+    return limit;
+  endfunction
+
+  // one update for a frame_done of the given words on a VC
+  function automatic void bw_update(input bw_vec_t counter, input int unsigned vc,
+                                    input int unsigned words, input bw_vec_t limit_max,
+                                    input bw_vec_t limit_min, output bw_vec_t result,
+                                    output bit [MAX_VCS-1:0] overuse);
+    overuse = '0;
+    foreach (result[v]) begin
+      int sum;
+      result[v] = counter[v];
+      if (v >= NV) continue;
+      sum = counter[v] + int'(ctrl.reservation[v]) * int'(words);
+      if (v == vc) sum -= 256 * int'(words);
+      if (sum >= limit_max[v]) begin
+        result[v] = limit_max[v];
+      end else if (sum <= limit_min[v]) begin
+        result[v]  = limit_min[v];
+        overuse[v] = counter[v] > limit_min[v];
+      end else begin
+        result[v] = sum;
+      end
+    end
+  endfunction
+
+  // one cycle: the update of the cycle before takes the limits driven now, and its
+  // over-use pulses are expected in the next cycle
+  task automatic bw_step();
+    bw_vec_t next;
+    bit [MAX_VCS-1:0] overuse;
+    overuse = '0;
+    if (bw_pending) begin
+      bw_update(bw_expect, bw_pending_vc, bw_pending_words, bw_limit_max(), bw_limit_min(), next,
+                overuse);
+      bw_expect = next;
+    end
+    bw_pending = frame_done.valid;
+    bw_pending_vc = frame_done.vc;
+    bw_pending_words = frame_done.words;
+    cycle++;
+    @(negedge clk);
+
+    if (stat.ev_overuse != overuse || stat.ev_underuse != '0) begin
+      tb_error($sformatf(
+               "over-use %b under-use %b, expected %b and none",
+               stat.ev_overuse,
+               stat.ev_underuse,
+               overuse
+               ));
+    end
+    if (stat.ev_overuse != '0) overuse_seen++;
+
+    // pulses last one cycle
+    fct_rx = '0;
+    grant_take = 0;
+    frame_done = '0;
+  endtask
+
+  task automatic bw_restart();
+    rst_n = 1'b0;
+    ctrl  = '0;
+    for (int v = 0; v < MAX_VCS; v++) begin
+      ctrl.priority_level[v] = (v == 0) ? 3'd7 : 3'd0;
+      ctrl.reservation[v] = (v < 2) ? 8'd128 : 8'd0;
+      ctrl.bw_max[v] = 16'h7FFF;
+      ctrl.bw_min[v] = 16'h8000;
+      ctrl.under_time[v] = '0;
+    end
+    fct_rx = '0;
+    txb_words_ready = '0;
+    retry_free_words = (LEN_W + 5)'(retry_total);
+    grant_take = 0;
+    refund = '0;
+    frame_done = '0;
+    dll_reset = 0;
+    link_up = 1;
+    slot_tick = 0;
+    slot_wr = '0;
+    slot_read = 0;
+    slot_read_index = '0;
+    foreach (bw_expect[v]) bw_expect[v] = 0;
+    bw_pending = 0;
+    retry_used = 0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) bw_step();
+  endtask
+
+  task automatic bw_credit(input int unsigned vc, input int unsigned mult);
+    fct_rx = '{valid: 1'b1, vc: VC_W'(vc), mult: MULT_W'(mult)};
+    bw_step();
+  endtask
+
+  // offer words on one VC and take the grant for all of them
+  task automatic bw_take(input int unsigned vc, input int unsigned words);
+    bit taken;
+    txb_words_ready[vc] = CREDIT_W'(words);
+    taken = 0;
+    for (int count = 0; count < 12 && !taken; count++) begin
+      if (grant.valid) begin
+        if (grant.vc == vc && grant.len == words) begin
+          grant_take = 1;
+          taken = 1;
+        end else begin
+          tb_error($sformatf(
+                   "grant vc %0d len %0d, expected vc %0d len %0d", grant.vc, grant.len, vc, words
+                   ));
+        end
+      end
+      bw_step();
+    end
+    if (!taken) tb_error($sformatf("no grant of %0d words to VC %0d", words, vc));
+    txb_words_ready[vc] = '0;
+    retry_used += words;
+    retry_free_words = (LEN_W + 5)'(retry_total - retry_used);
+    takes++;
+  endtask
+
+  // frame_done in the third cycle, with a BW_LIMIT change of BW_VC at an offset to it
+  task automatic bw_done(input int unsigned vc, input int unsigned words, input int offset,
+                         input int new_max, input int new_min);
+    for (int cycle_offset = -2; cycle_offset <= 3; cycle_offset++) begin
+      if (cycle_offset == offset) begin
+        ctrl.bw_max[BW_VC] = 16'(new_max);
+        ctrl.bw_min[BW_VC] = 16'(new_min);
+      end
+      if (cycle_offset == 0) begin
+        frame_done = '{valid: 1'b1, vc: VC_W'(vc), words: LEN_W'(words)};
+        frames_done++;
+      end
+      bw_step();
+    end
+  endtask
+
+  task automatic bw_case(input bw_kind_e kind, input int offset);
+    int old_max;
+    int old_min;
+    int new_max;
+    int new_min;
+    int unsigned words;
+    bw_vec_t limit_max;
+    bw_vec_t limit_min;
+    bw_vec_t with_old;
+    bw_vec_t with_new;
+    bit [MAX_VCS-1:0] overuse;
+    int low;
+
+    // limits before and after the write
+    old_max = 32767;
+    old_min = -32768;
+    new_max = 32767;
+    new_min = -32768;
+    case (kind)
+      MIN_RAISED: begin
+        old_min = -12000;
+        new_min = -6000;
+      end
+      MIN_LOWERED: begin
+        old_min = -6000;
+        new_min = -12000;
+      end
+      MAX_LOWERED: new_max = 4000;
+      MAX_RAISED: old_max = 4000;
+      default: ;
+    endcase
+    words = (kind == MIN_RAISED || kind == MIN_LOWERED) ? 64 : 16;
+
+    bw_restart();
+    ctrl.bw_min[BW_VC] = 16'(old_min);
+    bw_credit(BW_OTHER, 4);
+    bw_credit(BW_VC, 5);
+
+    // a frame of the other VC lifts the counter of BW_VC to 8192
+    if (kind == MAX_LOWERED || kind == MAX_RAISED) begin
+      bw_take(BW_OTHER, 64);
+      bw_done(BW_OTHER, 64, BW_NO_CHANGE, 0, 0);
+    end
+    // MAX_RAISED lowers the maximum under a counter of 8192, which the next update clamps
+    ctrl.bw_max[BW_VC] = 16'(old_max);
+    repeat (2) bw_step();
+
+    // the case must depend on which limits the update takes
+    limit_max = bw_limit_max();
+    limit_min = bw_limit_min();
+    bw_update(bw_expect, BW_VC, words, limit_max, limit_min, with_old, overuse);
+    limit_max[BW_VC] = new_max;
+    limit_min[BW_VC] = new_min;
+    bw_update(bw_expect, BW_VC, words, limit_max, limit_min, with_new, overuse);
+    if (with_old[BW_VC] == with_new[BW_VC]) begin
+      tb_error($sformatf("%s does not depend on the limits", kind.name()));
+    end
+
+    // the update under test
+    bw_take(BW_VC, words);
+    bw_done(BW_VC, words, offset, new_max, new_min);
+    $display("%s, change in cycle f %s %0d: counter %0d (old limits %0d, new limits %0d)",
+             kind.name(), offset < 0 ? "-" : "+", offset < 0 ? -offset : offset, bw_expect[BW_VC],
+             with_old[BW_VC], with_new[BW_VC]);
+
+    // Read the counter back. A one-word frame of BW_VC moves it by 128 - 256, so with the
+    // minimum 128 below the lower of the two outcomes only that outcome reaches the minimum.
+    low = with_old[BW_VC] < with_new[BW_VC] ? with_old[BW_VC] : with_new[BW_VC];
+    ctrl.bw_min[BW_VC] = 16'(low - 128);
+    repeat (3) bw_step();
+    bw_take(BW_VC, 1);
+    bw_done(BW_VC, 1, BW_NO_CHANGE, 0, 0);
+    repeat (2) bw_step();
+  endtask
+
+  task automatic bw_limit_cases();
+    bw_kind_e kind;
+    for (int k = 0; k < kind.num(); k++) begin
+      for (int offset = -1; offset <= 2; offset++) bw_case(bw_kind_e'(k), offset);
     end
   endtask
 
