@@ -647,12 +647,12 @@ Both targets are measured on the wire and at the ports, in the large build.
      - 49
      - ``make test-large``
 
-The figures are from ``make coverage`` in a ``.ci/run`` of commit ``c69338c``, which
-measured all 82 retry positions. Every position is within its limit. The retry latency
-grows with the position of the
-error by about one frame time, because a later error sends the NACK later. With the B
-window full the port refuses further broadcasts, so an accepted broadcast never waits for
-an ACK.
+The figures are from commit ``6559e58``, whose RTL is that of ``98edef6``. Each test ran
+alone with its seed from the list of ``make test-large``, on the binary of that target, and
+``retry_target`` measured all 82 retry positions. Every position is within its limit. The
+retry latency grows with the position of the error by about one frame time, because a
+later error sends the NACK later. With the B window full the port refuses further
+broadcasts, so an accepted broadcast never waits for an ACK.
 
 Limits of these tests
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1455,7 +1455,9 @@ cycle, so the frame seen there may already be one that the boundary cuts short.
 Results
 ~~~~~~~
 
-The figures are from ``make coverage`` in a ``.ci/run`` of commit ``c69338c``.
+The figures are from commit ``6559e58``, whose RTL is that of ``98edef6``. Each test ran
+alone with its seed from the list of the make target in the table, on the binary of that
+target.
 
 .. list-table::
    :header-rows: 1
@@ -1486,7 +1488,7 @@ The figures are from ``make coverage`` in a ``.ci/run`` of commit ``c69338c``.
      - ``qos_slot_tick`` and ``qos_slot_timer`` (``make test-top``)
    * - one VC alone over the 100 m cable
      - none (the specification gives about 11 Gb/s)
-     - 1.32 payload words a cycle (13.2 Gb/s)
+     - 1.319 payload words a cycle (13.19 Gb/s)
      - ``qos_single_100m`` (``make test-large``)
 
 Limits of the check

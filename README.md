@@ -65,7 +65,7 @@ OpenROAD flow scripts for `make synth`, and rumur for `make model`.
 
 ## Measured results
 
-The targets are the requirements' figures, measured in the large build by `make test-large`, run inside `make coverage` by `.ci/run` on commit c69338c. Commit 20738b9, whose RTL and testbench are the same, gave the same figures.
+The targets are the requirements' figures, measured in the large build by the tests of `make test-large` on commit 6559e58, whose RTL is that of 98edef6. Each test ran alone with its seed from that target's list, on the binary it builds, and all passed.
 
 | Figure | Measured | Target | Test |
 |---|---|---|---|
@@ -75,8 +75,8 @@ The targets are the requirements' figures, measured in the large build by `make 
 | Broadcast, port offered every cycle so the B window fills | 14 cycles | 49 | `bc_latency_window` |
 | Share of each VC against its reservation, 10,000 frames, one priority | 0.16 % worst | 2 % | `qos_share`, `qos_share_100m` |
 | Slot start, slot boundary to SDF at the PHY, boundary inside a maximum frame | 12 cycles (`slot_tick`), 17 (timer) | 49 | `qos_slot_tick`, `qos_slot_timer` |
-| Payload throughput, four lanes, all VCs saturated, each direction | 18.1 Gb/s | | `throughput` |
-| One VC alone over the 100 m cable (credit-bound) | 13.2 Gb/s | | `throughput_100m` |
+| Payload throughput, four lanes, all VCs saturated, each direction | 18.14 Gb/s | | `throughput` |
+| One VC alone over the 100 m cable (credit-bound) | 13.17 Gb/s | | `throughput_100m` |
 
 | Figure | Large build | Small build | Measured by |
 |---|---|---|---|
