@@ -61,3 +61,9 @@ export PDN_TCL = $(SDL_ROOT)/syn/pdn.tcl
 # Raises the buffer cap of hold repair after clock tree synthesis and after global routing.
 export PRE_CTS_TCL = $(SDL_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SDL_ROOT)/syn/repair.tcl
+
+# Hold is repaired to 20 ps in sdl_rtx. Repaired to zero, the write data of its retry RAM
+# macros ended at -1.9 ps at the fast corner after detailed routing.
+ifeq ($(SDL_BLOCK),sdl_rtx)
+export HOLD_SLACK_MARGIN = 20
+endif
