@@ -71,8 +71,10 @@ $(addprefix gls-test-,$(SYN_BUILDS)): gls-test-%: gls-netlist-%
 	  || (tail -40 $(GLS_DIR)/$*-test/build.log; exit 1)
 	$(GLS_DIR)/$*-test/Vsdl_tb_top +TEST=$(GLS_TEST) +SEED=$(GLS_SEED) \
 	  +verilator+rand+reset+2 +verilator+seed+$(GLS_SEED) > $(GLS_DIR)/$*-test/run.log 2>&1; \
-	  tail -12 $(GLS_DIR)/$*-test/run.log
+	  status=$$?; tail -12 $(GLS_DIR)/$*-test/run.log; \
+	  test $$status -eq 0 || (echo "gls-test-$*: the model exited with status $$status"; exit 1)
 	@grep -q "^PASS $(GLS_TEST) seed $(GLS_SEED)$$" $(GLS_DIR)/$*-test/run.log \
+	  && ! grep -q "^FAIL" $(GLS_DIR)/$*-test/run.log \
 	  || (echo "gls-test-$*: $(GLS_TEST) did not pass on the netlist"; exit 1)
 
 # RESET FROM X
@@ -84,7 +86,9 @@ $(addprefix gls-x-,$(SYN_BUILDS)): gls-x-%: gls-netlist-%
 	  $(GLS_CELLS) > $(GLS_DIR)/$*-x/build.log 2>&1 || (tail -20 $(GLS_DIR)/$*-x/build.log; exit 1)
 	@! grep "expects [0-9]* bits" $(GLS_DIR)/$*-x/build.log \
 	  || (echo "gls-x-$*: the Icarus build reports the lines above"; exit 1)
-	$(VVP) -n $(GLS_DIR)/$*-x/tb.vvp > $(GLS_DIR)/$*-x/run.log 2>&1; tail -8 $(GLS_DIR)/$*-x/run.log
+	$(VVP) -n $(GLS_DIR)/$*-x/tb.vvp > $(GLS_DIR)/$*-x/run.log 2>&1; \
+	  status=$$?; tail -8 $(GLS_DIR)/$*-x/run.log; \
+	  test $$status -eq 0 || (echo "gls-x-$*: vvp exited with status $$status"; exit 1)
 	@grep -q "^PASS reset_x$$" $(GLS_DIR)/$*-x/run.log \
 	  || (echo "gls-x-$*: control outputs not known after reset"; exit 1)
 	$(VVP) -n $(GLS_DIR)/$*-x/tb.vvp +NO_RESET > $(GLS_DIR)/$*-x/no_reset.log 2>&1; \
