@@ -149,8 +149,9 @@ Weaknesses found by reasoning or by unit harnesses
   above 8 words can keep a column from completing. An Active but silent lane gives error
   words, and so a NACK, up to 64 cycles before it leaves Active, so our ALIGN follows our
   NACK in that case (still one episode by reasoning). The column recall path makes
-  ``lane_stat`` to ``lane_tx_word`` combinational for one cycle, with +2374 ps of slack in
-  the large build and +2775 ps in the small one (``make synth``).
+  ``lane_stat`` to ``lane_tx_word`` combinational for one cycle, with +2350 ps of slack in
+  the large build and +2746 ps in the small one (``make synth`` on ``6559e58``, RTL of
+  ``98edef6``).
 - ``sdl_rtx``: FULL is also sent while the main stream idles with less than 64 words of
   retry space free and a D frame unacknowledged, even when no VC has data waiting,
   because ``sdl_rtx`` cannot see data that ``sdl_mac`` does not grant. Broadcast frames
