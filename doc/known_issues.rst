@@ -26,13 +26,11 @@ are in the README and in :doc:`verification`.
   copy of the DLL reset register) and has not been laid out again. The one-VC ``sdl_vcb``
   has passed as well, with the hold repair cap raised to 40 % (:doc:`implementation`).
   ``make pnr-all`` has not been run as a whole. See :doc:`implementation`, section Layout.
-- ``make gls`` has not been run as one command. Its parts passed on the netlists that
-  ``make synth`` wrote from the RTL of ``98edef6``: the reset check from X of both builds,
-  and the top-level test ``traffic_short`` seed 19 of both builds (``make gls-test-small``
-  in 7 minutes and ``make gls-test-large`` in 18 minutes on one core, commit ``637558a``,
-  whose RTL is the same). The large build's test needs about 6.5 GB, most of it Verilator
-  (:doc:`verification`, section Gate-level simulation). Only one seed of one test has run
-  on a netlist.
+- Only one seed of one test runs on a netlist (``traffic_short`` seed 19).
+  ``make gls JOBS=1`` passed as one command on commit ``4202070``, on the netlists that
+  ``make synth`` wrote from the RTL of ``98edef6``, in 29 minutes on one core. It needs
+  6.4 GB at its peak, most of it Verilator on the large build (:doc:`verification`,
+  section Gate-level simulation).
 - ``.ci/run`` took 2,437 s (41 minutes) on two cores, measured on a clean clone of commit
   ``44820b5`` (``taskset -c 0,1``, ``nproc`` 2). That is within the 60-minute limit but
   not the requirements' half hour. The largest steps are ``make mutants-ci`` (798 s),

@@ -2945,24 +2945,28 @@ unknown outputs, which shows that the check can fail.
 Results
 ~~~~~~~
 
-We ran ``make gls-x-small`` and ``make gls-x-large`` on the netlists that ``make synth``
-wrote from the RTL of ``98edef6`` (47,847 cells and 23 macros, and 166,911 cells and 57
-macros, the figures of :doc:`implementation`). Each took a few minutes on one core of a
-shared machine.
+``make synth SYN_CORES=1`` wrote both netlists on commit ``6559e58`` (RTL of ``98edef6``)
+in 12 minutes 8 seconds on one core, with the same cell, macro and slack figures as the
+earlier runs on that RTL (:doc:`implementation`). We then ran ``make gls JOBS=1`` as one
+command on commit ``4202070`` (``taskset -c 3``, one core of a shared machine). That
+commit changes only ``syn/gls.mk``, so that a nonzero exit of the model or of ``vvp``, or a
+``FAIL`` line in the test log, fails the target. Before it the exit status was not read,
+and a run that printed ``PASS`` and then stopped with an error would have passed. It ran ``gls-test-large``, ``gls-x-large``, ``gls-test-small``
+and ``gls-x-small`` in that order, passed all four and took 29 minutes 8 seconds. Its
+processes held at most 6.4 GB together (sampled every 2 s), while gcc compiled beside
+Verilator on the large build, and the largest single process was Verilator at 5.4 GB
+(``/usr/bin/time -v``).
 
-``make gls-test-small`` and ``make gls-test-large`` passed on commit ``637558a`` with the
-same netlists of ``98edef6``. ``git diff 98edef6 637558a -- rtl`` is empty, so each
-netlist is that of the RTL under test. Each run used one core, beside other jobs on the
-other cores of the machine. In both builds ``traffic_short`` seed 19 brought the link up
-1,272 cycles after reset and delivered every packet and broadcast in both directions,
-checked by the reference model, the wire monitors and the sink checks:
+In both builds ``traffic_short`` seed 19 brought the link up 1,272 cycles after reset and
+delivered every packet and broadcast in both directions, checked by the reference model,
+the wire monitors and the sink checks:
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - ``gls-test-small``
-     - ``gls-test-large``
+     - small
+     - large
    * - standard cells and macros in each netlist codec
      - 47,847 and 23
      - 166,911 and 57
@@ -2976,23 +2980,30 @@ checked by the reference model, the wire monitors and the sink checks:
      - 137
      - 165
    * - Yosys, cells to their Liberty functions, flattened (s)
-     - 17
-     - 82
+     - 21
+     - 59
    * - Verilator front end, CPU (s)
-     - 152
-     - 452
+     - 153
+     - 382
    * - C++ compile at ``-O0`` and link, one job (s)
-     - 240
-     - 503
+     - 220
+     - 456
    * - test run on the model (s)
-     - 2.6
-     - 24
-   * - whole target, wall clock
-     - 6 minutes 55 seconds
-     - 17 minutes 59 seconds
+     - 3.5
+     - 15
+   * - ``gls-test-<build>``, wall clock
+     - 6 minutes 48 seconds
+     - 15 minutes 30 seconds
+   * - ``gls-x-<build>``, wall clock (Icarus build and both runs)
+     - 1 minute 55 seconds
+     - 4 minutes 54 seconds
    * - largest process
      - 1.6 GB (Verilator)
      - 5.4 GB (Verilator, 6.4 GB with gcc beside it)
+
+The same parts, run one at a time on commit ``637558a`` with the same netlists, gave the
+same cycle, packet and broadcast counts, and the test targets took 6 minutes 55 seconds and
+17 minutes 59 seconds.
 
 Verilator stays in memory while it runs the C++ compile, so the large build needs about
 6.5 GB in all.
@@ -3008,8 +3019,7 @@ reached gcc with all generated files in one unit, beside the 5.3 GB of Verilator
 stopped it at 7.8 GB in all, before gcc finished. Compiled one file at a time
 (``--output-groups 0``), it passed as above. The earlier try on the netlist of
 ``bd72daa`` ran with gate-wire elimination and C++ at ``-O1``. It spent 43 minutes in the
-front end and was stopped in the C++ compile. ``make gls`` was not run as one command on
-this commit. Its two reset checks from X are those described above.
+front end and was stopped in the C++ compile.
 
 .. list-table::
    :header-rows: 1

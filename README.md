@@ -84,8 +84,8 @@ The targets are the requirements' figures, measured in the large build by `make 
 | Memory macros | 57 | 23 | `make synth` |
 | Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1605 ps | +1878 ps | `make synth` |
 | Worst setup slack on `rx_clk`, same conditions | +2006 ps | +2121 ps | `make synth` |
-| Netlist leaves reset from X with every control output known (Icarus, platform cell models) | pass | pass | `make gls-x-large`, `make gls-x-small` |
-| Top-level test `traffic_short` seed 19 with both codecs as netlists (Verilator, cells as their Liberty functions) | pass, 6,143 cycles | pass, 5,466 cycles | `make gls-test-large`, `make gls-test-small` |
+| Netlist leaves reset from X with every control output known (Icarus, platform cell models) | pass | pass | `make gls` (`gls-x-large`, `gls-x-small`) |
+| Top-level test `traffic_short` seed 19 with both codecs as netlists (Verilator, cells as their Liberty functions) | pass, 6,143 cycles | pass, 5,466 cycles | `make gls` (`gls-test-large`, `gls-test-small`) |
 | Layout of `sdl_lane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 5,497 of 5,497, 0, +1839 / +2242 ps, +4.0 / +17.5 ps | | `make pnr` |
 | Layout of `sdl_mlane` alone, same figures | 14,997 of 14,997, 0, +835 / +1451 ps, +31.5 / +20.6 ps | | `make pnr` |
 | Layout of `sdl_rtx` alone, same figures | 19,691 of 19,691, 0, +268 / +1175 ps, +82.2 / +8.6 ps | | `make pnr` |
@@ -95,7 +95,7 @@ The targets are the requirements' figures, measured in the large build by `make 
 | Layout of `sdl_vcb` (one VC, full-size buffers), same figures | 16,262 of 16,262, 0, +1340 / +1727 ps, +65.1 / +12.2 ps | | `make pnr` |
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
-`sdl_rrx` input, measured in the same run. The synthesis and gate-level figures were taken from the RTL of commit 98edef6 (the gate-level tests ran on commit 637558a, whose RTL is the same), the `sdl_lane` layout from
+`sdl_rrx` input, measured in the same run. The synthesis and gate-level figures were taken from the RTL of commit 98edef6 (`make synth` ran on commit 6559e58 and `make gls` as one command on 4202070, whose RTL is the same, in 12 and 29 minutes on one core), the `sdl_lane` layout from
 801aedb, whose `sdl_lane` files are unchanged since, the `sdl_rrx` and `sdl_rtx` layouts from eeba19e (`sdl_rrx` is unchanged since, `sdl_rtx` has since gained the copy of the DLL reset register), and the `sdl_mlane`, `sdl_vcb`, `sdl_mac` and `sdl_mgmt` layouts from the RTL of 98edef6. Each block is laid out alone, whole,
 because each is under 40,000 cells. The exception is `sdl_vcb`, which has about 84,000
 cells with eight VCs and is laid out with one VC and the large build's buffer sizes, set by
