@@ -703,156 +703,180 @@ function automatic void track_far_link(input int unsigned frames_b, inout longin
   if (b_up != 0 && b_down == 0 && u_link_b.lane_down == ALL_LANES) b_down = cycle_count;
 endfunction
 
-// Second review case with the far end's link up: after a core reset of A, B's receivers are
-// held at error words from A's first non-INIT word until A has closed a frame. Lane 0 is then
-// released, so B's link comes up on it alone, and the whole cable drops a searched number of
-// cycles later. The attempt counts when the drop takes B's lanes down after B's first link
-// word and before its first END. A has then accepted nothing from B, so its DLL-fresh flag
-// must still be set, and the next link-up must reset both data link layers with nothing lost.
-task automatic test_dll_fresh_outage();
-  localparam int unsigned ATTEMPTS = 12;
-  localparam int unsigned OUTAGE_CYCLES = 2_000;
-  localparam int TRACK_CYCLES = 300;
-  localparam int unsigned DLL_FRESH_BIT = 1;
-  int lo = 0;
-  int hi = 63;
-  bit reached = 0;
-  int unsigned b_peer_cut = 0;
-  int unsigned a_peer_cut = 0;
+// OUTAGE AFTER A FRESH LINK
+// Second review case with the far end's link up. Both forms start with a core reset of A,
+// after which B's receivers are held at error words from A's first non-INIT word until A has
+// closed a frame. Released lanes bring B's link up, and both directions of the cable drop a
+// searched number of cycles later. A counted attempt leaves A with nothing accepted from B,
+// so its DLL-fresh flag must still be set, and the next link-up must reset both data link
+// layers with nothing lost.
+localparam int unsigned FRESH_OUTAGE_CYCLES = 2_000;
+localparam int unsigned FRESH_TRACK_CYCLES = 300;
+localparam int unsigned DLL_FRESH_BIT = 1;
+
+// B's wire around its first link word after the release
+typedef enum logic [2:0] {
+  FIRST_NONE,
+  FIRST_DATA,
+  FIRST_FCT,
+  FIRST_IDLE,
+  FIRST_OTHER
+} first_frame_e;
+
+typedef struct packed {
+  longint unsigned released;
+  longint unsigned dropped;
+  longint unsigned a_end;
+  longint unsigned b_up;
+  longint unsigned b_end;
+  longint unsigned b_down;
+  logic [MAX_LANES-1:0] mask_up;  // B's ALIGN mask at its first link word
+  logic [MAX_LANES-1:0] mask_end;  // and at its first END
+  first_frame_e first_frame;
+} fresh_outage_t;
+
+function automatic int fresh_since(input longint unsigned at, input longint unsigned from);
+  return at == 0 ? -1 : int'(at - from);
+endfunction
+
+task automatic fresh_outage_hold(output int unsigned frames_a, output int unsigned frames_b,
+                                 inout fresh_outage_t seen, output bit held);
+  longint unsigned stuck_at[NL];
+  int unsigned waited = 0;
+  bit all_stuck = 0;
+  held = 0;
+
+  reset_core(0, 300);
+  if (u_link_b.lane_down != ALL_LANES) tb_error("end b lanes still up when end a left reset");
+  frames_a = u_link_a.frames_ended;
+  frames_b = u_link_b.frames_ended;
+
+  // hold B at error words
+  // Each lane is stuck just before A's first non-INIT word on it leaves the cable, so B
+  // has gone Active on A's INIT3 words but sees no link word from A.
+  foreach (stuck_at[l]) stuck_at[l] = 0;
+  while (!all_stuck && u_link_a.frames_ended == frames_a) begin
+    @(negedge clk_a);
+    track_far_link(frames_b, seen.b_up, seen.b_end, seen.b_down);
+    all_stuck = 1;
+    for (int l = 0; l < NL; l++) begin
+      if (stuck_at[l] == 0 && link_words_a[l])
+        stuck_at[l] = cycle_count + longint'(cable_delay[0][l]) - 3;
+      if (stuck_at[l] != 0 && cycle_count >= stuck_at[l]) cable_stuck[0][l] = 1;
+      if (!cable_stuck[0][l]) all_stuck = 0;
+    end
+    if (++waited == 60_000) begin
+      tb_error("end a lanes never reached Active after the reset");
+      return;
+    end
+  end
+
+  // first frame from A
+  waited = 0;
+  while (u_link_a.frames_ended == frames_a && waited < 5_000) begin
+    @(negedge clk_a);
+    track_far_link(frames_b, seen.b_up, seen.b_end, seen.b_down);
+    waited++;
+  end
+  seen.a_end = cycle_count;
+  held = 1;
+endtask
+
+// Releases the lanes of the mask, drops the whole cable after the given width and follows
+// B's wire for a while longer.
+task automatic fresh_outage_drop(input logic [NL-1:0] lanes, input int width,
+                                 input int unsigned frames_b, inout fresh_outage_t seen);
+  int unsigned data_before = u_link_b.data_new;
+  int unsigned fct_before = u_link_b.fct_new;
+  int unsigned idle_before = u_link_b.idle_frames;
+
+  for (int l = 0; l < NL; l++) if (lanes[l]) cable_stuck[0][l] = 0;
+  seen.released = cycle_count;
+  for (int c = 0; c < width + int'(FRESH_TRACK_CYCLES); c++) begin
+    if (c == width) begin
+      seen.dropped = cycle_count;
+      for (int l = 0; l < NL; l++) begin
+        cable_stuck[0][l] = 0;
+        cable_connected[0][l] = 0;
+        cable_connected[1][l] = 0;
+      end
+    end
+    @(negedge clk_a);
+    track_far_link(frames_b, seen.b_up, seen.b_end, seen.b_down);
+    if (seen.b_up == cycle_count) seen.mask_up = u_link_b.align_mask;
+    if (seen.b_end == cycle_count) begin
+      seen.mask_end = u_link_b.align_mask;
+      seen.first_frame = u_link_b.data_new != data_before ? FIRST_DATA :
+          u_link_b.fct_new != fct_before ? FIRST_FCT :
+          u_link_b.idle_frames != idle_before ? FIRST_IDLE : FIRST_OTHER;
+    end
+  end
+endtask
+
+function automatic void fresh_outage_note(input int attempt, input int width,
+                                          input int unsigned frames_a, input fresh_outage_t seen);
+  int up = fresh_since(seen.b_up, seen.released);
+  int closed = fresh_since(seen.b_end, seen.released);
+  int down = fresh_since(seen.b_down, seen.released);
+  tb_note($sformatf(
+          {
+            "attempt %0d width %0d: a %0d frames, b link word %0d (mask %b), END %0d (mask %b, ",
+            "first frame %s), down %0d after release"
+          },
+          attempt,
+          width,
+          u_link_a.frames_ended - frames_a,
+          up,
+          seen.mask_up[NL-1:0],
+          closed,
+          seen.mask_end[NL-1:0],
+          seen.first_frame.name(),
+          down
+          ));
+endfunction
+
+// After the outage, the flags and PEER_RESET are checked on a counted attempt. At the next
+// link-up both data link layers restart exactly when A's flag is still set.
+task automatic fresh_outage_restore(input bit reached, input int unsigned b_peer_before,
+                                    inout int unsigned b_peer_cut, inout int unsigned a_peer_cut);
+  logic [31:0] status;
+  bit fresh_a;
+
+  cycles(FRESH_OUTAGE_CYCLES);
+  read_register(0, REG_LINK_STATUS, status);
+  fresh_a = status[DLL_FRESH_BIT];
+  if (reached) begin
+    if (!fresh_a) tb_error("end a cleared its DLL-fresh flag with no frame from end b");
+    read_register(1, REG_LINK_STATUS, status);
+    if (status[DLL_FRESH_BIT]) tb_error("end b DLL-fresh flag set, but end b was not reset");
+    read_counter(1, REG_PEER_RESET, b_peer_cut);
+    if (b_peer_cut != b_peer_before + 1)
+      tb_error($sformatf(
+               "end b counted %0d peer resets at its link-up after the reset, expected 1",
+               b_peer_cut - b_peer_before
+               ));
+    read_counter(0, REG_PEER_RESET, a_peer_cut);
+  end
+
+  if (fresh_a) begin
+    u_link_a.expect_restart();
+    u_link_b.expect_restart();
+  end
+  for (int l = 0; l < NL; l++) begin
+    cable_connected[0][l] = 1;
+    cable_connected[1][l] = 1;
+  end
+  wait_link_up(100_000, "reconnect");
+  wait_masks(ALL_LANES, 30_000, "reconnect");
+endtask
+
+task automatic fresh_outage_recovery(input int unsigned b_peer_cut, input int unsigned a_peer_cut);
   int unsigned peer_after;
   logic [31:0] status;
   int unsigned baseline[ENDS];
   int unsigned none[ENDS] = '{0, 0};
   int unsigned delivered_before[ENDS];
 
-  wait_link_up(50_000, "reset");
-  wait_masks(ALL_LANES, 20_000, "reset");
-  set_traffic(1, 200, 20, 80);
-  cycles(4_000);
-
-  for (int attempt = 0; attempt < ATTEMPTS && !reached; attempt++) begin
-    int width = (lo + hi) / 2;
-    int unsigned b_peer_before;
-    int unsigned frames_a;
-    int unsigned frames_b;
-    longint unsigned stuck_at[NL];
-    longint unsigned released = 0;
-    longint unsigned a_end = 0;
-    longint unsigned b_up = 0;
-    longint unsigned b_end = 0;
-    longint unsigned b_down = 0;
-    int unsigned waited = 0;
-    bit all_stuck = 0;
-    bit fresh_a;
-
-    read_counter(1, REG_PEER_RESET, b_peer_before);
-    reset_core(0, 300);
-    if (u_link_b.lane_down != ALL_LANES) tb_error("end b lanes still up when end a left reset");
-    frames_a = u_link_a.frames_ended;
-    frames_b = u_link_b.frames_ended;
-
-    // hold B at error words
-    // Each lane is stuck just before A's first non-INIT word on it leaves the cable, so B
-    // has gone Active on A's INIT3 words but sees no link word from A.
-    foreach (stuck_at[l]) stuck_at[l] = 0;
-    while (!all_stuck && u_link_a.frames_ended == frames_a) begin
-      @(negedge clk_a);
-      track_far_link(frames_b, b_up, b_end, b_down);
-      all_stuck = 1;
-      for (int l = 0; l < NL; l++) begin
-        if (stuck_at[l] == 0 && link_words_a[l])
-          stuck_at[l] = cycle_count + longint'(cable_delay[0][l]) - 3;
-        if (stuck_at[l] != 0 && cycle_count >= stuck_at[l]) cable_stuck[0][l] = 1;
-        if (!cable_stuck[0][l]) all_stuck = 0;
-      end
-      if (++waited == 60_000) begin
-        tb_error("end a lanes never reached Active after the reset");
-        return;
-      end
-    end
-
-    // first frame from A
-    waited = 0;
-    while (u_link_a.frames_ended == frames_a && waited < 5_000) begin
-      @(negedge clk_a);
-      track_far_link(frames_b, b_up, b_end, b_down);
-      waited++;
-    end
-    a_end = cycle_count;
-
-    // release lane 0, drop the cable after the searched width
-    cable_stuck[0][0] = 0;
-    released = cycle_count;
-    for (int c = 0; c < width + TRACK_CYCLES; c++) begin
-      if (c == width) begin
-        for (int l = 0; l < NL; l++) begin
-          cable_stuck[0][l] = 0;
-          cable_connected[0][l] = 0;
-          cable_connected[1][l] = 0;
-        end
-      end
-      @(negedge clk_a);
-      track_far_link(frames_b, b_up, b_end, b_down);
-    end
-    tb_note($sformatf(
-            "attempt %0d width %0d: a %0d frames, b link word %0d, END %0d, down %0d after release",
-            attempt,
-            width,
-            u_link_a.frames_ended - frames_a,
-            b_up == 0 ? -1 : int'(b_up - released),
-            b_end == 0 ? -1 : int'(b_end - released),
-            b_down == 0 ? -1 : int'(b_down - released)
-            ));
-
-    // classify
-    if (u_link_a.frames_ended == frames_a || (b_end != 0 && b_end <= a_end)) begin
-      tb_note("end a closed no frame ahead of end b, so the attempt is not counted");
-    end else if (b_up != 0 && b_down != 0 && (b_end == 0 || b_end > b_down)) begin
-      reached = 1;
-    end else if (b_end != 0) begin
-      hi = width - 1;
-    end else begin
-      lo = width + 1;
-    end
-    if (!reached && lo > hi) begin
-      lo = hi > 1 ? hi - 1 : 0;
-      hi = lo + 3;
-    end
-
-    cycles(OUTAGE_CYCLES);
-    read_register(0, REG_LINK_STATUS, status);
-    fresh_a = status[DLL_FRESH_BIT];
-    if (reached) begin
-      if (!fresh_a) tb_error("end a cleared its DLL-fresh flag with no frame from end b");
-      read_register(1, REG_LINK_STATUS, status);
-      if (status[DLL_FRESH_BIT]) tb_error("end b DLL-fresh flag set, but end b was not reset");
-      read_counter(1, REG_PEER_RESET, b_peer_cut);
-      if (b_peer_cut != b_peer_before + 1)
-        tb_error($sformatf(
-                 "end b counted %0d peer resets at its link-up after the reset, expected 1",
-                 b_peer_cut - b_peer_before
-                 ));
-      read_counter(0, REG_PEER_RESET, a_peer_cut);
-    end
-
-    // Both data link layers restart at the next link-up exactly when A's flag is still set.
-    if (fresh_a) begin
-      u_link_a.expect_restart();
-      u_link_b.expect_restart();
-    end
-    for (int l = 0; l < NL; l++) begin
-      cable_connected[0][l] = 1;
-      cable_connected[1][l] = 1;
-    end
-    wait_link_up(100_000, "reconnect");
-    wait_masks(ALL_LANES, 30_000, "reconnect");
-  end
-  if (!reached) begin
-    tb_error("the cable never dropped between end b's first link word and its first END");
-    return;
-  end
-
-  // recovery
   read_counter(1, REG_PEER_RESET, peer_after);
   if (peer_after != b_peer_cut + 1)
     tb_error($sformatf(
@@ -873,6 +897,145 @@ task automatic test_dll_fresh_outage();
   if (u_score_ab.delivered() < delivered_before[0] + 10 ||
       u_score_ba.delivered() < delivered_before[1] + 10)
     tb_error("traffic did not resume after the outage");
+endtask
+
+// Lane 0 alone is released, so B's link comes up on it alone. The attempt counts when the
+// drop takes B's lanes down after B's first link word and before its first END.
+task automatic test_dll_fresh_outage();
+  localparam int unsigned ATTEMPTS = 12;
+  int lo = 0;
+  int hi = 63;
+  bit reached = 0;
+  int unsigned b_peer_cut = 0;
+  int unsigned a_peer_cut = 0;
+
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  set_traffic(1, 200, 20, 80);
+  cycles(4_000);
+
+  for (int attempt = 0; attempt < ATTEMPTS && !reached; attempt++) begin
+    int width = (lo + hi) / 2;
+    int unsigned b_peer_before;
+    int unsigned frames_a;
+    int unsigned frames_b;
+    fresh_outage_t seen = '0;
+    bit held;
+
+    read_counter(1, REG_PEER_RESET, b_peer_before);
+    fresh_outage_hold(frames_a, frames_b, seen, held);
+    if (!held) return;
+    fresh_outage_drop(NL'(1), width, frames_b, seen);
+    fresh_outage_note(attempt, width, frames_a, seen);
+
+    // classify
+    if (u_link_a.frames_ended == frames_a || (seen.b_end != 0 && seen.b_end <= seen.a_end)) begin
+      tb_note("end a closed no frame ahead of end b, so the attempt is not counted");
+    end else if (seen.b_up != 0 && seen.b_down != 0 &&
+                 (seen.b_end == 0 || seen.b_end > seen.b_down)) begin
+      reached = 1;
+    end else if (seen.b_end != 0) begin
+      hi = width - 1;
+    end else begin
+      lo = width + 1;
+    end
+    if (!reached && lo > hi) begin
+      lo = hi > 1 ? hi - 1 : 0;
+      hi = lo + 3;
+    end
+
+    fresh_outage_restore(reached, b_peer_before, b_peer_cut, a_peer_cut);
+  end
+  if (!reached) begin
+    tb_error("the cable never dropped between end b's first link word and its first END");
+    return;
+  end
+  fresh_outage_recovery(b_peer_cut, a_peer_cut);
+endtask
+
+// Every lane is released at once, so B's link comes up on all of them. The search first
+// looks for the form of dll_fresh_outage, B's lanes down after its first link word and before
+// its first END. That needs B's first link word a column or more ahead of the END, and an
+// idle frame sent at link-up can put both in one column. The later attempts also count a drop
+// that finds B's first END still in the cable, which the cable model discards, because A has
+// then accepted nothing from B either. Every counted attempt needs every lane in B's mask at
+// its first link word.
+task automatic test_dll_fresh_outage_full_mask();
+  localparam int unsigned ATTEMPTS = 12;
+  localparam int unsigned WIRE_ATTEMPTS = 8;  // attempts that count B's lanes down only
+  localparam int unsigned END_MARGIN = 3;  // cycles from the wire monitor to the cable
+  int lo = 0;
+  int hi = 63;
+  bit reached = 0;
+  int unsigned b_peer_cut = 0;
+  int unsigned a_peer_cut = 0;
+  int unsigned full_attempts = 0;
+  int unsigned shortest_delay = cable_delay[1][0];
+
+  for (int l = 1; l < NL; l++)
+    if (cable_delay[1][l] < shortest_delay) shortest_delay = cable_delay[1][l];
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  set_traffic(1, 200, 20, 80);
+  cycles(4_000);
+
+  for (int attempt = 0; attempt < ATTEMPTS && !reached; attempt++) begin
+    int width = (lo + hi) / 2;
+    int unsigned b_peer_before;
+    int unsigned frames_a;
+    int unsigned frames_b;
+    fresh_outage_t seen = '0;
+    bit held;
+    bit lanes_down_first;
+    bit end_cut;
+
+    read_counter(1, REG_PEER_RESET, b_peer_before);
+    fresh_outage_hold(frames_a, frames_b, seen, held);
+    if (!held) return;
+    fresh_outage_drop(ALL_LANES, width, frames_b, seen);
+    fresh_outage_note(attempt, width, frames_a, seen);
+
+    // classify
+    lanes_down_first = seen.b_down != 0 && (seen.b_end == 0 || seen.b_end > seen.b_down);
+    end_cut = seen.b_end != 0 &&
+        seen.b_end + longint'(shortest_delay) > seen.dropped + longint'(END_MARGIN);
+    if (seen.b_up != 0 && seen.mask_up[NL-1:0] == ALL_LANES) full_attempts++;
+    if (u_link_a.frames_ended == frames_a || (seen.b_end != 0 && seen.b_end <= seen.a_end)) begin
+      tb_note("end a closed no frame ahead of end b, so the attempt is not counted");
+    end else if (seen.b_up == 0) begin
+      lo = width + 1;
+    end else if (seen.mask_up[NL-1:0] != ALL_LANES) begin
+      tb_note("end b sent its first link word before every lane was in its mask");
+    end else if (lanes_down_first) begin
+      tb_note("the drop took end b's lanes down before its first END");
+      reached = 1;
+    end else if (end_cut && attempt >= WIRE_ATTEMPTS) begin
+      tb_note($sformatf(
+              "end b's first END left %0d cycles after release, the cable dropped at %0d and lost it",
+              fresh_since(
+                  seen.b_end, seen.released
+              ),
+              fresh_since(
+                  seen.dropped, seen.released
+              )
+              ));
+      reached = 1;
+    end else begin
+      hi = width - 1;
+    end
+    if (!reached && lo > hi) begin
+      lo = hi > 1 ? hi - 1 : 0;
+      hi = lo + 3;
+    end
+
+    fresh_outage_restore(reached, b_peer_before, b_peer_cut, a_peer_cut);
+  end
+  if (!reached) begin
+    if (full_attempts == 0) tb_error("end b never sent a link word with every lane in its mask");
+    else tb_error("the cable never dropped after end b's first link word with end a still fresh");
+    return;
+  end
+  fresh_outage_recovery(b_peer_cut, a_peer_cut);
 endtask
 
 // Second review case: one lane receives all zeros with its clock running and no LOS. Its
@@ -1332,6 +1495,11 @@ task automatic run_lane_test(output bit found);
       set_cables(8);
       power_up(20);
       test_dll_fresh_outage();
+    end
+    "dll_fresh_outage_full_mask": begin
+      set_cables(8);
+      power_up(20);
+      test_dll_fresh_outage_full_mask();
     end
     "stuck_lane": test_stuck_lane(plusarg_or("DIRECTION", 0), plusarg_or("LANE", 0) % NL);
     "latency": test_latency(plusarg_or("PACKETS", 100));
