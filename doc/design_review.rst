@@ -135,8 +135,8 @@ listed in :doc:`known_issues`.
      - The flag is cleared only when a frame from the far end has been accepted. At
        link-up both ends reset their data link layer whenever either flag is set.
      - ``dll_fresh`` and ``dll_fresh_outage`` (``make test-top``, ``make test-large``),
-       and assertion ``a_fresh_clears_on_accept`` in ``sdl_mlane_link``, on in every
-       RTL simulation
+       ``dll_fresh_outage_full_mask`` (``make test-large``), and assertion
+       ``a_fresh_clears_on_accept`` in ``sdl_mlane_link``, on in every RTL simulation
    * - R2-2
      - One lane receives only error words (data stuck at zero, clock running). The bucket
        counts only an error after a good word, so it never overflows, the lane stays in

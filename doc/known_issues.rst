@@ -70,11 +70,6 @@ Not yet tested
   two stripe errors in one cycle give one STRIPE_ERR step, finds the cycle of the two
   stalls from the internal ``stall`` vector of ``sdl_mlane_rx``. STRIPE_ERR itself is not
   read in that case, and no top-level test places two stripe errors in one cycle.
-- ``dll_fresh_outage`` reaches ``r2_1_outage_after_fresh_link`` in the large build with
-  the far end's link on lane 0 alone, because its other lanes are held at error words until
-  the cable drops. With every lane in the far end's mask, we expect its first start word
-  and that frame's END to leave in one column, so no drop can fall between them. That
-  form of the case was not tried.
 - Lines and branches reachable but never reached in ``make coverage`` (the ``.ci/run`` of
   commit ``c69338c``): the initialization timer of ``sdl_lane_fsm`` at its maximum, deskew
   FIFO overflow and the group timer limit of ``sdl_mlane_rx`` (skew beyond 8 words), a

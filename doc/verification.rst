@@ -338,6 +338,15 @@ carrying link words. Settings come from plusargs, listed with each test.
        once at its link-up after the reset of A and once at the link-up after the outage,
        and A's does not count. After the outage there is no retry episode, traffic
        resumes and drains with nothing lost, and A's DLL_FRESH reads 0
+   * - ``dll_fresh_outage_full_mask``
+     - as ``dll_fresh_outage``, but every A to B lane is released at once, so B's link
+       comes up with every lane in its mask. The first eight attempts count only a drop
+       that takes every lane of B down after B's first link word and before its first
+       END, and the last four also count a drop that finds B's first END still in the B to
+       A cable, which loses it
+     - B's ALIGN mask names every lane at its first link word, and the checks of
+       ``dll_fresh_outage`` follow. Large build only, because with one lane this is
+       ``dll_fresh_outage``
    * - ``stuck_lane`` (``+DIRECTION``, ``+LANE``)
      - one lane receives all zeros with its clock running and no LOS, for 5,000 cycles
      - LANE_BUCKET_OVF counts at the receiving end, the lane leaves both masks, the link
@@ -376,6 +385,16 @@ carrying link words. Settings come from plusargs, listed with each test.
        of both masks, and the lane joins both masks after the cable is back. With one
        lane (small build) no frame is sent while the cable is cut and the link comes up
        after. No retry episode in the whole test
+
+``dll_fresh_outage_full_mask`` checks the outage of ``dll_fresh_outage`` with every lane
+in B's mask. We had expected B's first start word and that frame's END to leave in one
+column then, so that no drop could fall between them. In runs with seeds 72 and 1 to 4
+that held in every attempt whose first frame from B was an idle frame. With seed 72 (run
+with ``+RETRY_TRACE``) the counted attempt is the sixth. B sent a NACK and then the start
+word of an FCT frame, and the drop took B's lanes down before that frame's END, as in
+``dll_fresh_outage``. With seeds 1 to 4 the drop also took B's lanes down before its first
+END, by the eleventh attempt at the latest, so the attempts that also count an END lost in
+the cable were not needed.
 
 The latency figure keeps the cable model's own output register and recovered clock
 phase, under two cycles, because only the configured delay is subtracted. Latency and
