@@ -20,12 +20,15 @@ are in the README and in :doc:`verification`.
   stood in front of a slot start reached 4 (6 in the small build) on ``c69338c``, against
   a worst case of one or two per VC, because the FCT generator cannot be driven that far
   from the ports.
-- Of the seven blocks of the layout plan, ``sdl_lane`` (RTL of ``801aedb``), ``sdl_rrx``
-  and ``sdl_rtx`` (RTL of ``eeba19e``), ``sdl_mlane``, ``sdl_mac`` and ``sdl_mgmt`` (RTL of
-  ``98edef6``) have passed ``make pnr``. ``sdl_rtx`` has changed since by one flip-flop (the
-  copy of the DLL reset register) and has not been laid out again. The one-VC ``sdl_vcb``
-  has passed as well, with the hold repair cap raised to 40 % (:doc:`implementation`).
-  ``make pnr-all`` has not been run as a whole. See :doc:`implementation`, section Layout.
+- Every block of the layout plan has passed ``make pnr`` on the present RTL, each in a run
+  of its own: ``sdl_lane`` (RTL of ``801aedb``) and ``sdl_rrx`` (RTL of ``eeba19e``), whose
+  files have not changed since in any line that synthesis reads, and ``sdl_mlane``,
+  ``sdl_rtx``, ``sdl_mac``, ``sdl_mgmt`` and the one-VC ``sdl_vcb`` (RTL of ``98edef6``).
+  ``sdl_vcb`` needs the hold repair cap raised to 40 %, and ``sdl_rtx`` passed at the
+  second attempt, with hold repaired to 20 ps (:doc:`implementation`, section Layout).
+  ``make pnr-all`` has not been run as a whole, because the seven runs one after another
+  took 6 h 38 min together (the run times in that section), so its table has been printed
+  per block only.
 - Only one seed of one test runs on a netlist (``traffic_short`` seed 19).
   ``make gls JOBS=1`` passed as one command on commit ``4202070``, on the netlists that
   ``make synth`` wrote from the RTL of ``98edef6``, in 29 minutes on one core. It needs
@@ -169,7 +172,8 @@ Weaknesses found by reasoning or by unit harnesses
   (``make synth-sdc-check`` on ``c69338c``). On older RTL the same input to ``txb_take``
   was the worst path, at 1,616 ps and +304 ps, and after detailed placement in ``make
   pnr`` that path had +540 ps (1,380 ps inside the unit, slow corner, ideal clocks). The
-  routed run of ``sdl_rtx`` ended with +267.9 ps at ``grant_take`` (:doc:`implementation`). A register
+  routed run of ``sdl_rtx`` on the present RTL ended with +149.3 ps at ``grant_take``, about
+  410 ps of the path being hold buffers behind ``nack_rx`` (:doc:`implementation`). A register
   on ``nack_rx`` would remove it, but it adds one cycle from NACK arrival to the resend.
   ``retry_timing`` (``make test-dll``) measured that step at 2 cycles in the large build
   and 2 to 3 in the small build, against the 3 of the retry budget, so the register would

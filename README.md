@@ -101,7 +101,7 @@ The targets are the requirements' figures, measured in the large build by the te
 | Top-level test `traffic_short` seed 19 with both codecs as netlists (Verilator, cells as their Liberty functions) | pass, 6,143 cycles | pass, 5,466 cycles | `make gls` (`gls-test-large`, `gls-test-small`) |
 | Layout of `sdl_lane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 5,497 of 5,497, 0, +1839 / +2242 ps, +4.0 / +17.5 ps | | `make pnr` |
 | Layout of `sdl_mlane` alone, same figures | 14,997 of 14,997, 0, +835 / +1451 ps, +31.5 / +20.6 ps | | `make pnr` |
-| Layout of `sdl_rtx` alone, same figures | 19,691 of 19,691, 0, +268 / +1175 ps, +82.2 / +8.6 ps | | `make pnr` |
+| Layout of `sdl_rtx` alone, same figures | 19,922 of 19,922, 0, +149 / +1127 ps, +81.6 / +13.2 ps | | `make pnr` |
 | Layout of `sdl_rrx` alone, same figures | 8,936 of 8,936, 0, +1446 / +2124 ps, +14.9 / +9.9 ps | | `make pnr` |
 | Layout of `sdl_mac` alone, same figures | 22,128 of 22,128, 0, +1388 / +2002 ps, +41.6 / +27.7 ps | | `make pnr` |
 | Layout of `sdl_mgmt` alone, same figures | 17,778 of 17,778, 0, +1579 / +1766 ps, +42.2 / +25.1 ps | | `make pnr` |
@@ -109,7 +109,7 @@ The targets are the requirements' figures, measured in the large build by the te
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
 `sdl_rrx` input, measured in the same run. The synthesis and gate-level figures were taken from the RTL of commit 98edef6 (`make synth` ran on commit 6559e58 and `make gls` as one command on 4202070, whose RTL is the same, in 12 and 29 minutes on one core), the `sdl_lane` layout from
-801aedb, whose `sdl_lane` logic is unchanged since (only the guards of its assertions were touched), the `sdl_rrx` and `sdl_rtx` layouts from eeba19e (`sdl_rrx` is unchanged since, `sdl_rtx` has since gained the copy of the DLL reset register), and the `sdl_mlane`, `sdl_vcb`, `sdl_mac` and `sdl_mgmt` layouts from the RTL of 98edef6. Each block is laid out alone, whole,
+801aedb, whose `sdl_lane` logic is unchanged since (only the guards of its assertions were touched), the `sdl_rrx` layout from eeba19e, whose `sdl_rrx` files are unchanged since, and the `sdl_mlane`, `sdl_rtx`, `sdl_vcb`, `sdl_mac` and `sdl_mgmt` layouts from the RTL of 98edef6. Each block is laid out alone, whole,
 because each is under 40,000 cells. The exception is `sdl_vcb`, which has about 84,000
 cells with eight VCs and is laid out with one VC and the large build's buffer sizes, set by
 `syn/config.mk` (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
