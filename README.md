@@ -4,6 +4,15 @@ Sadalsuud-LNK is a multi-lane 8b/10b serial link codec with eight virtual channe
 link-level retry and scheduled quality of service. It carries packets at up to 20 Gb/s
 over four 6.25 Gbaud lanes and is written in SystemVerilog for a 312.5 MHz core clock.
 
+This is version 1.0. The requirements' latency, retry, broadcast and QoS targets are met in
+the large build (see Measured results), every block of the layout plan passes layout at
+3200 ps (`sdl_vcb` with one VC), and the netlists of both builds pass the gate-level checks.
+`doc/known_issues.rst` lists what is not yet tested and the weaknesses that remain. None of
+them is a missing feature or a hang. The one case it lists in which data can be delivered
+wrongly needs four bit errors inside the type character of one start word, which the frame
+CRC does not cover. `.ci/run` takes longer than the half hour the requirements aim at on two
+cores.
+
 ```
             +-------------------------------------- sdl_codec ---------------------------------------+
  AXI-S x NV |  +---------+   +---------+   +-----------+   +------------+       +----------+         |
