@@ -8,7 +8,18 @@ Failing tests
 -------------
 
 A failing test stays in the suite and is listed in the known-failure file beside its test
-list, so it is reported but does not fail ``make test``. No test is listed at present.
+list, so it is reported but does not fail ``make test``.
+
+- ``retry_cw_k_flags`` (seed 69, listed for both builds). The test puts a K28.7 word with
+  the ACK type character and a FILL (K27.7) in character 3 in place of a payload word of a
+  data frame and of an ACK word between frames. :doc:`mlane` classes as error words only
+  words with a code error and K28.7 words whose type character is not in the table, so
+  this word should pass to ``sdl_rrx``, which counts a K flag on characters 1 to 3 as a
+  framing error (:doc:`rrx`). In both builds the receiving end counts a code error
+  instead (CODE_ERR rises by one, FRAME_ERR stays, and the lane code and disparity
+  counters stay), so the multi-lane layer turns the word into an error word. The episode,
+  the NACK, the resend and the delivery are as specified. Either the classification or
+  the two documents have to change.
 
 Targets
 -------
@@ -76,10 +87,19 @@ Not yet tested
   and that frame's END to leave in one column, so no drop can fall between them. That
   form of the case was not tried.
 - Lines and branches reachable but never reached in ``make coverage`` (the ``.ci/run`` of
-  commit ``c69338c``): the initialization timer of ``sdl_lane_fsm`` at its maximum, deskew
-  FIFO overflow and the group timer limit of ``sdl_mlane_rx`` (skew beyond 8 words), a
-  control word with a good comma and an unknown type character in ``sdl_rrx_ident``, and
-  the END of an other-polarity frame outside an episode in ``sdl_rrx_seq``.
+  commit ``c69338c``): the initialization timer of ``sdl_lane_fsm`` at its maximum, and
+  deskew FIFO overflow and the group timer limit of ``sdl_mlane_rx`` (skew beyond 8 words).
+  The END of an other-polarity frame outside an episode in ``sdl_rrx_seq`` (the second
+  outcome at line 84) is reached by ``retry_other_polarity`` in both builds, which has not
+  yet been part of a ``make coverage`` run.
+- The arm of ``sdl_rrx_ident`` for a K28.7 word with an unknown type character or with K
+  flags on its later characters (lines 97 to 100) cannot be reached from the ports.
+  ``sdl_mlane_rx`` passes a word with an unknown type character on as an error word, as
+  :doc:`mlane` says, and ``retry_cw_k_flags`` shows that it does the same with a K flag in
+  character 3. A K character as type character has a value outside the table. Runs of
+  ``retry_unknown_cw`` and ``retry_cw_k_flags`` in both builds left the arm at zero. It
+  needs an exclusion row like the ALIGN arm of the same module, or the duplicate check
+  removed, and neither is done here.
 - Verilator 5.052 does not count an ``if`` arm that ends in ``return`` inside a function,
   so three such ranges are excluded from the coverage figures
   (``dv/coverage/exclusions.tsv``). The rows name line numbers, and they do not span every
@@ -162,6 +182,17 @@ Weaknesses found by reasoning or by unit harnesses
   buffer, because ``tready`` is a register and must leave room for a three-word last
   beat. A slot cut still held in ``sdl_rtx`` lets a later ``SLOT_MASK`` write cut the
   frame in progress.
+- The specification lets a far end nest a broadcast inside an FCT frame, and FCT frames are
+  never aborted. A far end that puts a broadcast of the new polarity inside an FCT frame of
+  the old polarity across a NACK ends our episode with the broadcast, and the FCT's END
+  then arrives outside the episode. Our receiver counts a sequence error and starts a
+  second episode, so one error gives two episodes, against the retry rule of the
+  specification. ``sdl_rtx`` never nests that way (:doc:`rtx`, section Nesting), so two
+  codecs never meet the case, and with words in order and every line error detected no
+  other sequence puts a frame of the other polarity outside an episode.
+  ``retry_other_polarity`` reaches the same receiver state with a frame whose polarity bit
+  and END CRC are rewritten together, because the testbench rewrites words in place and
+  cannot reorder them.
 - ``sdl_rrx_ident`` keeps one ACK, one NACK and one FULL word per beat. The far end's
   16-word spacing keeps them to one per beat, but a far end that breaks the spacing would
   lose one from NACK_RX or FULL_RX.

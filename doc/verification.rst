@@ -253,8 +253,9 @@ test name and seed. A watchdog fails a test that runs past its cycle limit
      - nothing lost or duplicated, every flip placed, and each direction has exactly as
        many retry episodes as bit flips
 
-A test that fails is listed in ``dv/tests/cases/known_fail.list`` with its reason. The
-list is empty.
+A test that fails is listed in ``dv/tests/cases/known_fail.list`` (``known_fail_large.list``
+for the large build) with its reason. Both lists hold ``retry_cw_k_flags``, see
+:doc:`known_issues`.
 
 Multi-lane tests
 ~~~~~~~~~~~~~~~~
@@ -492,6 +493,31 @@ put on ``tx_data``. Every flip must show up as exactly the chosen bits inverted,
 fails. The same check measures the one-way time of a lane, from the transmit edge that
 takes a cycle to the receive edge at which the far codec samples its first bit.
 
+A test can also replace the aimed word by a word of its own (``aim_replace`` and
+``aim_word`` in ``sdl_tb_top``). The testbench keeps the running disparity of each lane's
+transmit symbols, encodes the new word at the disparity in front of the old one, and moves
+character 2 to the next value until the disparity after the word is the one after the old
+word, so every later symbol stays valid code and no lane counts a code or disparity error.
+The flips are the difference of the two words in line bits, placed and checked like any
+other flip. A hit where the new word would form a comma anywhere but at its own K28.7 is
+not used, and the target is armed again. An ACK word can be aimed at only outside every
+frame (``aim_outside_frames``).
+
+Polarity swap
+~~~~~~~~~~~~~
+
+The sending end changes polarity only on a NACK of the other polarity, and words arrive in
+order, so every frame of the old polarity reaches the far end before the first frame of the
+new one, which ends the episode there. A good frame of the other polarity outside an
+episode therefore takes either a far end that nests a broadcast of the new polarity inside
+an FCT frame of the old one, which the specification allows and ``sdl_rtx`` does not do
+(:doc:`rtx`, section Nesting), or an error that the CRC-16 does not find. We make the
+second on the cable. A block in ``sdl_tb_top`` decodes ``tx_data`` of every lane of one
+direction a quarter cycle after each edge, as the credit boost below does, and uses the
+rewrite controls of the lane that carries each word. The next SIF or SFCT gets its
+polarity bit inverted, and the END that closes the frame gets the CRC-16 of the new
+parameter field. The wire monitor still sees the frame as it was sent.
+
 Checks
 ~~~~~~
 
@@ -580,6 +606,26 @@ Tests
        pulled for 3,000 cycles and plugged back
      - nothing lost or duplicated, FULL and resent data frames on A's wire after the
        reconnect, traffic resumes (DR-9)
+   * - ``retry_unknown_cw``
+     - a K28.7 word with the type character D21.0, which has non-zero disparity and is not
+       in the control-word table, in place of payload word 1 to 8 of a data frame under
+       full traffic, then in place of an ACK word outside every frame on a quiet link, in
+       each direction
+     - per word one episode in its direction and none in the other, CODE_ERR and RETRY_RX
+       at the receiving end and RETRY_TX at the sending end rise by one, NACK_TX there and
+       NACK_RX at the sending end by at least one, every other counter of the two ends
+       among CRC_ERR, SEQ_ERR, FRAME_ERR, CODE_ERR, STRIPE_ERR, NACK_TX, NACK_RX, RETRY_TX,
+       RETRY_RX and the lane code and disparity counters stays, nothing lost
+   * - ``retry_cw_k_flags``
+     - as ``retry_unknown_cw``, with an ACK type character and a FILL (K27.7) in character
+       3 of the word
+     - as ``retry_unknown_cw``, with FRAME_ERR in place of CODE_ERR, because by
+       :doc:`mlane` such a word passes on unchanged and by :doc:`rrx` it is a framing error
+   * - ``retry_other_polarity``
+     - an idle frame, then an FCT frame, then an idle frame given the other polarity on
+       the cable (`Polarity swap`_), in each direction, on a lightly loaded link without
+       broadcasts
+     - as ``retry_unknown_cw``, with SEQ_ERR in place of CODE_ERR
    * - ``retry_target``
      - see below
      - retry target (DR-7), also for ALIGN and CC words (DR-1, DR-6)
@@ -2432,9 +2478,13 @@ reachable and were not reached, and each needs a new test:
 - ``sdl_mlane_rx``: overflow of a lane's deskew FIFO and the group timer held at its limit,
   which need skew beyond 8 words.
 - ``sdl_rrx_ident``: a control word with a good comma and an unknown type character, or
-  with K flags on its later characters.
-- ``sdl_rrx_seq``: the END of a frame of the other polarity outside an episode (a far end
-  that changes polarity without a NACK).
+  with K flags on its later characters. This one has since turned out not to be reachable
+  from the ports. ``retry_unknown_cw`` and ``retry_cw_k_flags`` put both forms on the wire,
+  and in both builds the arm (lines 97 to 100) stayed at zero, because ``sdl_mlane_rx``
+  passes both on as error words (see :doc:`known_issues`). It has no exclusion row yet.
+- ``sdl_rrx_seq``: the END of a frame of the other polarity outside an episode, the second
+  outcome at line 84. ``retry_other_polarity`` reaches it in both builds with a frame whose
+  polarity is rewritten on the cable (`Polarity swap`_).
 - ``sdl_mgmt_counter``: a counter held at its maximum.
 
 The rest are ``if`` arms that end in ``return`` inside a function, which Verilator does not

@@ -98,6 +98,7 @@ module sdl_tb_link_monitor #(
   int unsigned aim_index = 0;  // payload word from 1, for the payload kinds
   bit aim_all_lanes = 0;  // column words on every lane
   bit aim_resend_only = 0;  // only inside a resent frame
+  bit aim_between_frames = 0;  // only with no frame open
   bit aim_b_after_valid = 0;  // broadcasts only with a number after aim_b_after
   logic [SEQ_W-1:0] aim_b_after = '0;
   logic [SEQ_W-1:0] hit_last_b = '0;  // last broadcast closed before the last hit
@@ -125,6 +126,19 @@ module sdl_tb_link_monitor #(
     aim_all_lanes = all_lanes;
     aim_resend_only = resend_only;
     aim_b_after_valid = 0;
+    aim_between_frames = 0;
+  endfunction
+
+  // Limits a control word target to words outside every frame. Call after aim().
+  function automatic void aim_outside_frames();
+    aim_between_frames = 1;
+  endfunction
+
+  // Arms the target of the last hit again, for a hit that the testbench could not use.
+  sdl_tb_aim_e hit_kind = AIM_NONE;
+
+  function automatic void rearm();
+    aim_kind = hit_kind;
   endfunction
 
   // Limits a broadcast target to numbers the far end had not accepted before an earlier hit,
@@ -149,6 +163,7 @@ module sdl_tb_link_monitor #(
     logic [15:0] p;
     bit resent;
     if (aim_kind == AIM_NONE) return 0;
+    if (aim_between_frames && (open_kind != OPEN_NONE || bc_open)) return 0;
     p = cw_param(w.data);
     if (is_cw(w)) begin
       case (cw_of(
@@ -659,6 +674,7 @@ module sdl_tb_link_monitor #(
       trace($sformatf("aimed %s hit on lanes %b", aim_kind.name(), hit));
       aim_hits++;
       hit_last_b = last_b;
+      hit_kind   = aim_kind;
       aim_kind   = AIM_NONE;
     end
     aim_hit <= hit;

@@ -429,6 +429,28 @@ package sdl_tb_pkg;
     endcase
   endfunction
 
+  // Any character at the given running disparity, in line order, below the disparity after it.
+  // An unknown K value gives zero code.
+  function automatic logic [10:0] encode_symbol(input sdl_tb_char_t c, input bit positive);
+    logic [9:0] code;
+    logic [7:0] value;
+    int balance;
+    bit positive_after;
+    code = '0;
+    if (c.k) begin
+      for (int i = 0; i < 12; i++) begin
+        logic [9:0] candidate;
+        candidate = encode_control(i, value);
+        if (value == c.value) code = positive ? ~candidate : candidate;
+      end
+    end else begin
+      code = encode_data(c.value, positive);
+    end
+    balance = ones_minus_zeros(code, 10);
+    positive_after = balance > 0 ? 1'b1 : balance < 0 ? 1'b0 : positive;
+    return {positive_after, code};
+  endfunction
+
   class sdl_tb_line_code;
     sdl_tb_char_t table_negative[1024];
     sdl_tb_char_t table_positive[1024];

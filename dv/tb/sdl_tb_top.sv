@@ -601,11 +601,83 @@ module sdl_tb_top #(
     return mask;
   endfunction
 
+  // WORD REPLACEMENT
+  // A direction armed with a word puts it in place of the aimed word instead of flipping
+  // bits. Character 2 is moved to the next value until the running disparity after the word
+  // equals that after the word it replaces, so the symbols behind it stay valid code. The
+  // flips are the difference of the two in line bits. A hit where the word would make a
+  // comma anywhere but at its own K28.7 is not used, and the target is armed again.
+  bit aim_replace[ENDS];
+  sdl_tb_char_t [3:0] aim_word[ENDS];
+  int unsigned replacements_skipped[ENDS];
+
+  initial begin
+    for (int d = 0; d < ENDS; d++) begin
+      aim_replace[d] = 0;
+      aim_word[d] = '0;
+      replacements_skipped[d] = 0;
+    end
+  end
+
+  // serial order, the first line bit in bit 0
+  function automatic bit comma_at(input logic [79:0] serial, input int unsigned first);
+    logic [6:0] window = serial[first+:7];
+    return window == 7'b1111100 || window == 7'b0000011;
+  endfunction
+
+  // Flips that turn the sent word (first cycle in the low half) into the armed word, between
+  // the previous and the next cycle. Zero with usable clear where that cannot be done.
+  function automatic logic [39:0] replacement_flips(input int unsigned d,
+                                                    input logic [19:0] previous,
+                                                    input logic [39:0] sent,
+                                                    input logic [19:0] next,
+                                                    input bit positive_in,
+                                                    input bit positive_out, output bit usable);
+    sdl_tb_char_t [3:0] chars = aim_word[d];
+    logic [39:0] line;
+    logic [10:0] symbol;
+    bit positive;
+    usable = 0;
+    for (int attempt = 0; attempt < 256; attempt++) begin
+      positive = positive_in;
+      for (int c = 0; c < 4; c++) begin
+        symbol = encode_symbol(chars[c], positive);
+        positive = symbol[10];
+        line[10*c+:10] = reverse10(symbol[9:0]);
+      end
+      if (positive == positive_out) break;
+      chars[2].value = chars[2].value + 8'd1;
+    end
+    if (positive != positive_out) return '0;
+    for (int unsigned i = 14; i < 60; i++) begin
+      if (i != 20 && comma_at({next, line, previous}, i)) return '0;
+    end
+    usable = 1;
+    return line ^ sent;
+  endfunction
+
   for (genvar l = 0; l < NL; l++) begin : g_retry
     logic [19:0] history_a[AIM_HISTORY];
     logic [19:0] history_b[AIM_HISTORY];
     time edges_a[AIM_HISTORY];
     time edges_b[AIM_HISTORY];
+    logic [19:0] before_a;  // the cycle ahead of history_a[AIM_HISTORY-1]
+    logic [19:0] before_b;
+    bit positive_a[AIM_HISTORY];  // running disparity ahead of each history entry
+    bit positive_b[AIM_HISTORY];
+    bit known_a[AIM_HISTORY];
+    bit known_b[AIM_HISTORY];
+    sdl_tb_line_code code_a;
+    sdl_tb_line_code code_b;
+
+    initial begin
+      code_a = new();
+      code_b = new();
+      for (int i = 0; i < AIM_HISTORY; i++) begin
+        known_a[i] = 0;
+        known_b[i] = 0;
+      end
+    end
 
     sdl_tb_flip_check #(
         .NAME($sformatf("flip check a_to_b lane%0d", l))
@@ -634,8 +706,27 @@ module sdl_tb_top #(
     always @(posedge clk_a) begin
       longint unsigned now;
       int unsigned ahead;
+      logic [39:0] flips;
+      bit usable;
+      bit unused_error;
       now = cable_cycles[0][l];
-      if (u_link_a.aim_hit[l] === 1'b1) begin
+      if (u_link_a.aim_hit[l] === 1'b1 && aim_replace[0]) begin
+        ahead = cable_delay[0][l] - AIM_HISTORY;
+        flips = replacement_flips(0, before_a, {history_a[1], history_a[2]}, history_a[0],
+                                  positive_a[2], positive_a[0], usable);
+        if (usable && known_a[2]) begin
+          for (int unsigned b = 0; b < 40; b++) begin
+            if (flips[b]) g_lane[l].u_cable_ab.flip_burst(ahead, b + cable_offset[0][l], 1);
+          end
+          u_check_ab.expect_line(now + ahead, AIM_SPAN, {
+                                 tx_data_a[l], history_a[0], history_a[1], history_a[2]},
+                                 80'(flips), edges_a[2]);
+          aimed_flips[0]++;
+        end else begin
+          replacements_skipped[0]++;
+          u_link_a.rearm();
+        end
+      end else if (u_link_a.aim_hit[l] === 1'b1) begin
         ahead = cable_delay[0][l] - AIM_HISTORY;
         g_lane[l].u_cable_ab.flip_burst(ahead, aim_first_bit(0) + cable_offset[0][l],
                                         aim_length[0]);
@@ -648,19 +739,49 @@ module sdl_tb_top #(
         one_way_probe[0] = 0;
         u_check_ab.expect_line(now + cable_delay[0][l], 1, 80'(tx_data_a[l]), '0, $time);
       end
+      before_a = history_a[AIM_HISTORY-1];
       for (int i = AIM_HISTORY - 1; i > 0; i--) begin
-        history_a[i] = history_a[i-1];
-        edges_a[i]   = edges_a[i-1];
+        history_a[i]  = history_a[i-1];
+        edges_a[i]    = edges_a[i-1];
+        positive_a[i] = positive_a[i-1];
+        known_a[i]    = known_a[i-1];
       end
-      history_a[0] = tx_data_a[l];
-      edges_a[0]   = $time;
+      history_a[0]  = tx_data_a[l];
+      edges_a[0]    = $time;
+      positive_a[0] = code_a.disparity_positive;
+      known_a[0]    = code_a.disparity_known;
+      if (tx_en_a[l] === 1'b1) begin
+        void'(code_a.decode(tx_data_a[l][9:0], unused_error));
+        void'(code_a.decode(tx_data_a[l][19:10], unused_error));
+      end else begin
+        code_a.lose_disparity();
+      end
     end
 
     always @(posedge clk_b) begin
       longint unsigned now;
       int unsigned ahead;
+      logic [39:0] flips;
+      bit usable;
+      bit unused_error;
       now = cable_cycles[1][l];
-      if (u_link_b.aim_hit[l] === 1'b1) begin
+      if (u_link_b.aim_hit[l] === 1'b1 && aim_replace[1]) begin
+        ahead = cable_delay[1][l] - AIM_HISTORY;
+        flips = replacement_flips(1, before_b, {history_b[1], history_b[2]}, history_b[0],
+                                  positive_b[2], positive_b[0], usable);
+        if (usable && known_b[2]) begin
+          for (int unsigned b = 0; b < 40; b++) begin
+            if (flips[b]) g_lane[l].u_cable_ba.flip_burst(ahead, b + cable_offset[1][l], 1);
+          end
+          u_check_ba.expect_line(now + ahead, AIM_SPAN, {
+                                 tx_data_b[l], history_b[0], history_b[1], history_b[2]},
+                                 80'(flips), edges_b[2]);
+          aimed_flips[1]++;
+        end else begin
+          replacements_skipped[1]++;
+          u_link_b.rearm();
+        end
+      end else if (u_link_b.aim_hit[l] === 1'b1) begin
         ahead = cable_delay[1][l] - AIM_HISTORY;
         g_lane[l].u_cable_ba.flip_burst(ahead, aim_first_bit(1) + cable_offset[1][l],
                                         aim_length[1]);
@@ -673,12 +794,23 @@ module sdl_tb_top #(
         one_way_probe[1] = 0;
         u_check_ba.expect_line(now + cable_delay[1][l], 1, 80'(tx_data_b[l]), '0, $time);
       end
+      before_b = history_b[AIM_HISTORY-1];
       for (int i = AIM_HISTORY - 1; i > 0; i--) begin
-        history_b[i] = history_b[i-1];
-        edges_b[i]   = edges_b[i-1];
+        history_b[i]  = history_b[i-1];
+        edges_b[i]    = edges_b[i-1];
+        positive_b[i] = positive_b[i-1];
+        known_b[i]    = known_b[i-1];
       end
-      history_b[0] = tx_data_b[l];
-      edges_b[0]   = $time;
+      history_b[0]  = tx_data_b[l];
+      edges_b[0]    = $time;
+      positive_b[0] = code_b.disparity_positive;
+      known_b[0]    = code_b.disparity_known;
+      if (tx_en_b[l] === 1'b1) begin
+        void'(code_b.decode(tx_data_b[l][9:0], unused_error));
+        void'(code_b.decode(tx_data_b[l][19:10], unused_error));
+      end else begin
+        code_b.lose_disparity();
+      end
     end
   end
 
@@ -1307,6 +1439,113 @@ module sdl_tb_top #(
   always @(posedge clk_b) begin
     #(CLOCK_PERIOD_PS * 0.25);
     boost_step(1, tx_en_b[0], tx_data_b[0]);
+  end
+
+  // POLARITY SWAP
+  // Turns the next idle or FCT frame of one direction into a frame of the other polarity,
+  // with the CRC of its END to match, so the far end receives a good frame that only the
+  // polarity bit sets apart. The words are decoded from tx_data a quarter cycle after the
+  // edge on every lane, and the cable of the lane that carries each word takes the
+  // replacement at the next falling edge, as for the credit boost.
+  bit swap_armed[ENDS] = '{0, 0};
+  bit swap_done[ENDS] = '{0, 0};
+  logic [7:0] swap_type[ENDS];  // type character of the start word
+  int unsigned swap_stage[ENDS] = '{0, 0};  // 0 watch, 1 start word, 2 parameters, 3 END
+  int unsigned swap_start_lane[ENDS];
+  int unsigned swap_end_lane[ENDS];
+  bit swap_end_armed[ENDS];
+  logic [15:0] swap_param[ENDS];  // start word parameters as sent on the line
+  sdl_tb_line_code swap_code[ENDS][NL];
+  bit swap_second_half[ENDS][NL];
+
+  initial begin
+    for (int d = 0; d < ENDS; d++) begin
+      for (int l = 0; l < NL; l++) begin
+        swap_code[d][l] = new();
+        swap_second_half[d][l] = 0;
+      end
+    end
+  end
+
+  task automatic arm_polarity_swap(input int unsigned direction, input logic [7:0] start_type);
+    swap_type[direction] = start_type;
+    swap_stage[direction] = 0;
+    swap_end_armed[direction] = 0;
+    swap_done[direction] = 0;
+    swap_armed[direction] = 1;
+  endtask
+
+  function automatic void swap_end_param(input int unsigned d);
+    cable_replace_param[d][swap_end_lane[d]] = frame_crc_bits(16'hFFFF, 36'(swap_param[d]), 16);
+  endfunction
+
+  function automatic void swap_step(input int unsigned d, input logic [NL-1:0] enabled,
+                                    input logic [NL-1:0][19:0] data);
+    sdl_tb_char_t first;
+    sdl_tb_char_t second;
+    bit first_bad;
+    bit second_bad;
+    bit parameters;
+    for (int l = 0; l < NL; l++) begin
+      if (enabled[l] !== 1'b1) begin
+        swap_code[d][l].lose_disparity();
+        swap_second_half[d][l] = 0;
+        continue;
+      end
+      first = swap_code[d][l].decode(data[l][9:0], first_bad);
+      second = swap_code[d][l].decode(data[l][19:10], second_bad);
+      parameters = swap_second_half[d][l];
+      swap_second_half[d][l] = first.valid && first.k && first.value == K28_7;
+      if (!swap_armed[d]) continue;
+
+      // start word, then its parameters on the same lane
+      if (swap_stage[d] == 0 && swap_second_half[d][l] && second.valid && !second.k &&
+          second.value == swap_type[d]) begin
+        swap_stage[d] = 1;
+        swap_start_lane[d] = l;
+        cable_replace_type[d][l] = swap_type[d];
+        cable_replace_requests[d][l] = cable_replaced[d][l] + 1;
+      end else if (swap_stage[d] == 1 && parameters && l == swap_start_lane[d]) begin
+        swap_param[d] = {second.value, first.value} ^ 16'h0080;
+        cable_replace_param[d][l] = swap_param[d];
+        swap_stage[d] = 2;
+        if (swap_end_armed[d]) swap_end_param(d);
+      end
+
+      // The END can share a column with the start word on another lane, so it is armed as
+      // soon as it shows and given its CRC once the parameters are known.
+      if (swap_stage[d] >= 1 && !swap_end_armed[d] && swap_second_half[d][l] && second.valid &&
+          !second.k && second.value == CW_CHAR_END && !(swap_stage[d] == 1 &&
+          l == swap_start_lane[d])) begin
+        swap_end_armed[d] = 1;
+        swap_end_lane[d] = l;
+        cable_replace_type[d][l] = CW_CHAR_END;
+        // The start word's replacement may not show in cable_replaced yet.
+        if (l == swap_start_lane[d]) cable_replace_requests[d][l]++;
+        else cable_replace_requests[d][l] = cable_replaced[d][l] + 1;
+        if (swap_stage[d] == 2) swap_end_param(d);
+      end
+    end
+
+    if (swap_stage[d] == 2 && swap_end_armed[d]) swap_stage[d] = 3;
+    if (swap_stage[d] == 3 &&
+        cable_replaced[d][swap_end_lane[d]] == cable_replace_requests[d][swap_end_lane[d]] &&
+        cable_replaced[d][swap_start_lane[d]] == cable_replace_requests[d][swap_start_lane[d]])
+    begin
+      swap_armed[d] = 0;
+      swap_done[d] = 1;
+      for (int l = 0; l < NL; l++) cable_replace_type[d][l] = '0;
+    end
+  endfunction
+
+  always @(posedge clk_a) begin
+    #(CLOCK_PERIOD_PS * 0.25);
+    swap_step(0, tx_en_a, tx_data_a);
+  end
+
+  always @(posedge clk_b) begin
+    #(CLOCK_PERIOD_PS * 0.25);
+    swap_step(1, tx_en_b, tx_data_b);
   end
 
   // DATA FRAME STARTS

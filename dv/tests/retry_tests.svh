@@ -29,7 +29,7 @@ endtask
 task automatic aim_flip(input int unsigned d, input sdl_tb_aim_e kind, input int unsigned index,
                         input int unsigned character, input int unsigned bit_index,
                         input int unsigned length, input bit all_lanes, input bit resend_only,
-                        output bit placed);
+                        output bit placed, input bit between_frames = 0);
   int unsigned flips_before = aimed_flips[d];
   int unsigned waited = 0;
   aim_character[d] = character;
@@ -37,6 +37,8 @@ task automatic aim_flip(input int unsigned d, input sdl_tb_aim_e kind, input int
   aim_length[d] = length;
   if (d == 0) u_link_a.aim(kind, index, all_lanes, resend_only);
   else u_link_b.aim(kind, index, all_lanes, resend_only);
+  if (between_frames && d == 0) u_link_a.aim_outside_frames();
+  if (between_frames && d == 1) u_link_b.aim_outside_frames();
   placed = 0;
   while (aimed_flips[d] == flips_before) begin
     @(posedge clk_a);
@@ -1099,6 +1101,247 @@ task automatic test_full_reconnect();
   end
 endtask
 
+// RECEIVE COUNTERS
+// Link counters of one end and its lane error counters summed over lanes, read over APB.
+localparam int unsigned COUNT_KINDS = 11;
+localparam logic [11:0] COUNT_REGISTERS[9] = '{
+    CRC_ERR,
+    SEQ_ERR,
+    FRAME_ERR,
+    CODE_ERR,
+    STRIPE_ERR,
+    NACK_TX,
+    NACK_RX,
+    RETRY_TX,
+    RETRY_RX
+};
+localparam string COUNT_NAMES[COUNT_KINDS] = '{
+    "CRC_ERR",
+    "SEQ_ERR",
+    "FRAME_ERR",
+    "CODE_ERR",
+    "STRIPE_ERR",
+    "NACK_TX",
+    "NACK_RX",
+    "RETRY_TX",
+    "RETRY_RX",
+    "LANE_CODE_ERR",
+    "LANE_DISP_ERR"
+};
+localparam int unsigned COUNT_SEQ = 1;  // indices into COUNT_NAMES
+localparam int unsigned COUNT_FRAME = 2;
+localparam int unsigned COUNT_CODE = 3;
+localparam int unsigned COUNT_NACK_TX = 5;
+localparam int unsigned COUNT_NACK_RX = 6;
+localparam int unsigned COUNT_RETRY_TX = 7;
+localparam int unsigned COUNT_RETRY_RX = 8;
+localparam int unsigned COUNT_LANE_CODE = 9;
+localparam int unsigned COUNT_LANE_DISP = 10;
+localparam int AT_LEAST_ONE = -1;
+
+typedef int unsigned counts_t[COUNT_KINDS];
+
+task automatic read_counts(input int unsigned which, output counts_t counts);
+  logic [31:0] value;
+  foreach (COUNT_REGISTERS[i]) begin
+    read_register(which, COUNT_REGISTERS[i], value);
+    counts[i] = value;
+  end
+  counts[COUNT_LANE_CODE] = 0;
+  counts[COUNT_LANE_DISP] = 0;
+  for (int l = 0; l < NL; l++) begin
+    read_register(which, lane_code_err(l), value);
+    counts[COUNT_LANE_CODE] += value;
+    read_register(which, lane_disp_err(l), value);
+    counts[COUNT_LANE_DISP] += value;
+  end
+endtask
+
+// Expected changes per counter, exact or AT_LEAST_ONE.
+task automatic check_counts(input int unsigned which, input counts_t first, input counts_t last,
+                            input int expected[COUNT_KINDS], input string what);
+  int unsigned change;
+  for (int i = 0; i < COUNT_KINDS; i++) begin
+    change = last[i] - first[i];
+    if (expected[i] == AT_LEAST_ONE ? change == 0 : change != expected[i]) begin
+      tb_error($sformatf(
+               "%s: end %s %s rose by %0d, expected %s",
+               what,
+               which == 0 ? "a" : "b",
+               COUNT_NAMES[i],
+               change,
+               expected[i] == AT_LEAST_ONE ? "at least 1" : $sformatf(
+                   "%0d", expected[i]
+               )
+               ));
+    end
+  end
+endtask
+
+// One error at the receiving end of direction d and nothing else: the given error counter
+// rises by one, one episode starts there with at least one NACK, and the sending end starts
+// one resend.
+task automatic check_one_error(input int unsigned d, input int unsigned error_kind,
+                               input counts_t receiver_before, input counts_t sender_before,
+                               input string what);
+  counts_t receiver_after;
+  counts_t sender_after;
+  int receiver_expected[COUNT_KINDS];
+  int sender_expected[COUNT_KINDS];
+  read_counts(1 - d, receiver_after);
+  read_counts(d, sender_after);
+  foreach (receiver_expected[i]) begin
+    receiver_expected[i] = 0;
+    sender_expected[i]   = 0;
+  end
+  receiver_expected[error_kind] = 1;
+  receiver_expected[COUNT_NACK_TX] = AT_LEAST_ONE;
+  receiver_expected[COUNT_RETRY_RX] = 1;
+  sender_expected[COUNT_NACK_RX] = AT_LEAST_ONE;
+  sender_expected[COUNT_RETRY_TX] = 1;
+  check_counts(1 - d, receiver_before, receiver_after, receiver_expected, what);
+  check_counts(d, sender_before, sender_after, sender_expected, what);
+endtask
+
+// UNKNOWN CONTROL WORDS
+// A K28.7 word whose type character is a D character of non-zero disparity outside the
+// control-word table, put in place of a payload word of a data frame and of an ACK word
+// outside every frame. The multi-lane layer passes it on as an error word, so the data link
+// layer counts a code error, and one episode follows. The second form keeps a known type
+// character (ACK) and puts a K character (FILL) in character 3. The multi-lane layer does
+// not class it as an error word, so the data link layer must count a framing error.
+localparam logic [7:0] UNKNOWN_TYPE = 8'h15;  // D21.0
+
+task automatic check_unknown_type();
+  logic [9:0] negative_form = encode_data(UNKNOWN_TYPE, 0);
+  logic [9:0] positive_form = encode_data(UNKNOWN_TYPE, 1);
+  if (cw_known(UNKNOWN_TYPE)) tb_error("the unknown type character is in the control-word table");
+  if (ones_minus_zeros(negative_form, 10) == 0 || ones_minus_zeros(positive_form, 10) == 0)
+    tb_error("the unknown type character is balanced");
+endtask
+
+task automatic test_unknown_control_words(input bit k_flag);
+  sdl_tb_rand rng = new(seed, 32'hA1AA);
+  sdl_tb_char_t [3:0] word;
+  counts_t receiver_before;
+  counts_t sender_before;
+  int unsigned quiet;
+  int unsigned before_ab;
+  int unsigned before_ba;
+  int unsigned d;
+  bit between;
+  bit placed;
+  string what;
+  check_unknown_type();
+  wait_link_up(50_000, "reset");
+  set_retry_bucket();
+  retry_traffic(600, 10, 100);
+  quiet = settle_quiet();
+  cycles(3_000);
+  for (int round = 0; round < 4; round++) begin
+    d = round % 2;
+    between = round >= 2;
+    // Under full traffic ACK words fall inside frames, so the link is made quiet first.
+    if (round == 2) begin
+      for (int e = 0; e < ENDS; e++) for (int v = 0; v < NV; v++) source_gap[e][v] = 95;
+      cycles(2_000);
+    end
+    word[0] = sdl_tb_char_t'{valid: 1'b1, k: 1'b1, value: K28_7};
+    word[1] = sdl_tb_char_t'{valid: 1'b1, k: 1'b0, value: k_flag ? CW_CHAR_ACK : UNKNOWN_TYPE};
+    word[2] = sdl_tb_char_t'{valid: 1'b1, k: 1'b0, value: 8'(rng.below(256))};
+    word[3] = sdl_tb_char_t'{
+        valid: 1'b1,
+        k: k_flag,
+        value: k_flag ? K_FILL : 8'(rng.below(256))
+    };
+    what = $sformatf(
+        "%s %s %s",
+        direction(
+            d
+        ),
+        k_flag ? string'("K character in character 3") : string'("unknown type character"),
+        between ? string'("between frames") : string'("in a data frame")
+    );
+    read_counts(1 - d, receiver_before);
+    read_counts(d, sender_before);
+    before_ab = episodes(0);
+    before_ba = episodes(1);
+    aim_word[d] = word;
+    aim_replace[d] = 1;
+    if (between) aim_flip(d, AIM_ACK, 0, 0, 0, 1, 0, 0, placed, 1);
+    else aim_flip(d, AIM_DATA_WORD, 1 + rng.below(8), 0, 0, 1, 0, 0, placed);
+    aim_replace[d] = 0;
+    if (!placed) continue;
+    settle_episodes(before_ab, before_ba, d == 0, d == 1, quiet, what);
+    check_one_error(d, k_flag ? COUNT_FRAME : COUNT_CODE, receiver_before, sender_before, what);
+  end
+  drain(200_000);
+  tb_note($sformatf(
+          "replacements not placed for a comma or unknown disparity: a_to_b %0d b_to_a %0d",
+          replacements_skipped[0],
+          replacements_skipped[1]
+          ));
+  retry_summary(k_flag ? "K characters in control words" : "unknown control words");
+endtask
+
+// OTHER POLARITY OUTSIDE AN EPISODE
+// The sending end changes polarity only on a NACK, so with words delivered in order every
+// frame of the old polarity reaches the far end before the first frame of the new one,
+// which ends the episode. A good frame of the other polarity outside an episode therefore
+// needs an error that the CRC-16 does not see, and the cable makes one by rewriting the
+// polarity bit of an idle or FCT frame together with the CRC of its END. The far end takes
+// it as a sequence error and starts one episode, and the dropped FCT is resent.
+task automatic test_other_polarity();
+  counts_t receiver_before;
+  counts_t sender_before;
+  int unsigned quiet;
+  int unsigned before_ab;
+  int unsigned before_ba;
+  int unsigned waited;
+  int unsigned d;
+  logic [7:0] start_type;
+  string what;
+  wait_link_up(50_000, "reset");
+  set_retry_bucket();
+  retry_traffic(64, 95, 100);
+  source_gap[0][0] = 95;
+  source_gap[1][0] = 95;
+  quiet = settle_quiet();
+  cycles(3_000);
+  for (int round = 0; round < 6; round++) begin
+    d = round % 2;
+    start_type = round % 4 >= 2 ? CW_CHAR_SFCT : CW_CHAR_SIF;
+    what = $sformatf(
+        "%s %s frame of the other polarity",
+        direction(
+            d
+        ),
+        start_type == CW_CHAR_SIF ? string'("idle") : string'("FCT")
+    );
+    read_counts(1 - d, receiver_before);
+    read_counts(d, sender_before);
+    before_ab = episodes(0);
+    before_ba = episodes(1);
+    arm_polarity_swap(d, start_type);
+    waited = 0;
+    while (!swap_done[d] && waited < AIM_WAIT_CYCLES) begin
+      @(posedge clk_a);
+      waited++;
+    end
+    if (!swap_done[d]) begin
+      swap_armed[d] = 0;
+      for (int l = 0; l < NL; l++) cable_replace_type[d][l] = '0;
+      tb_error($sformatf("%s: not placed in %0d cycles", what, AIM_WAIT_CYCLES));
+      continue;
+    end
+    retry_flips[d]++;
+    settle_episodes(before_ab, before_ba, d == 0, d == 1, quiet, what);
+    check_one_error(d, COUNT_SEQ, receiver_before, sender_before, what);
+  end
+  drain(200_000);
+  retry_summary("other polarity outside an episode");
+endtask
+
 // DISPATCH
 task automatic run_retry_test(output bit found);
   found = 1;
@@ -1191,6 +1434,18 @@ task automatic run_retry_test(output bit found);
     "retry_reset_b": begin
       power_up(20);
       test_retry_reset(1);
+    end
+    "retry_unknown_cw": begin
+      power_up(20);
+      test_unknown_control_words(0);
+    end
+    "retry_cw_k_flags": begin
+      power_up(20);
+      test_unknown_control_words(1);
+    end
+    "retry_other_polarity": begin
+      power_up(20);
+      test_other_polarity();
     end
     "retry_full_reconnect": begin
       set_cables(CABLE_100M_CYCLES);
