@@ -93,13 +93,15 @@ Not yet tested
   outcome at line 84) is reached by ``retry_other_polarity`` in both builds, which has not
   yet been part of a ``make coverage`` run.
 - The arm of ``sdl_rrx_ident`` for a K28.7 word with an unknown type character or with K
-  flags on its later characters (lines 97 to 100) cannot be reached from the ports.
+  flags on its later characters (lines 97 to 100) cannot be reached from the codec's ports.
   ``sdl_mlane_rx`` passes a word with an unknown type character on as an error word, as
   :doc:`mlane` says, and ``retry_cw_k_flags`` shows that it does the same with a K flag in
   character 3. A K character as type character has a value outside the table. Runs of
-  ``retry_unknown_cw`` and ``retry_cw_k_flags`` in both builds left the arm at zero. It
-  needs an exclusion row like the ALIGN arm of the same module, or the duplicate check
-  removed, and neither is done here.
+  ``retry_unknown_cw`` and ``retry_cw_k_flags`` in both builds left the arm at zero. The
+  data link layer case ``unknown_cw`` (``make test-dll``) puts both words straight into
+  ``sdl_rrx`` and reaches the arm in both builds, with one framing error and one episode
+  per word, so ``make coverage`` will count it from that case. The check in the arm is
+  still dead in the codec.
 - Verilator 5.052 does not count an ``if`` arm that ends in ``return`` inside a function,
   so three such ranges are excluded from the coverage figures
   (``dv/coverage/exclusions.tsv``). The rows name line numbers, and they do not span every

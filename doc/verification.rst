@@ -1038,7 +1038,10 @@ can be held back until the resend after the previous fault has started, that is,
 an ALIGN word and then an END have passed. A fault flips one bit of the word, marks it as
 an error word with ``rx_err``, or drops it. A flip in a control word goes into its
 parameter field, so the receiver sees a CRC error rather than a new word type. A fault can
-also cover several words in a row.
+also cover several words in a row, or replace the word by a K28.7 word with a type
+character outside the table (D21.0) or by an ACK word with a FILL (K27.7) in character 3.
+In the codec the multi-lane layer turns both into error words, so only this channel brings
+them to ``sdl_rrx`` as they are.
 
 Checks
 ~~~~~~
@@ -1149,6 +1152,12 @@ watchdog of 400,000 cycles and waits up to 30,000 cycles for each fault to find 
      - in the FCT frame no framing error and no episode; in the idle frame one episode
        and two framing errors at B (the SBF, and then the idle frame's END with no frame
        open); traffic delivered intact
+   * - ``unknown_cw``
+     - a K28.7 word with a type character outside the table in place of a payload word of
+       a data frame and of an ACK word on A's stream, then the same with an ACK type
+       character and K27.7 in character 3
+     - one episode and one framing error at B per word (:doc:`rrx`), traffic delivered
+       intact
 
 Every case prints the retry timing it saw, and ``+TRACE`` prints each word entering a
 channel and every event of the two units.
@@ -2479,9 +2488,10 @@ reachable and were not reached, and each needs a new test:
   which need skew beyond 8 words.
 - ``sdl_rrx_ident``: a control word with a good comma and an unknown type character, or
   with K flags on its later characters. This one has since turned out not to be reachable
-  from the ports. ``retry_unknown_cw`` and ``retry_cw_k_flags`` put both forms on the wire,
-  and in both builds the arm (lines 97 to 100) stayed at zero, because ``sdl_mlane_rx``
-  passes both on as error words (see :doc:`known_issues`). It has no exclusion row yet.
+  from the codec's ports. ``retry_unknown_cw`` and ``retry_cw_k_flags`` put both forms on
+  the wire, and in both builds the arm (lines 97 to 100) stayed at zero, because
+  ``sdl_mlane_rx`` passes both on as error words (see :doc:`known_issues`). The data link
+  layer case ``unknown_cw`` reaches it in both builds.
 - ``sdl_rrx_seq``: the END of a frame of the other polarity outside an episode, the second
   outcome at line 84. ``retry_other_polarity`` reaches it in both builds with a frame whose
   polarity is rewritten on the cable (`Polarity swap`_).

@@ -554,6 +554,7 @@
       "line_rate": case_line_rate();
       "link_restart": case_link_restart();
       "bc_nest_rx": case_bc_nest_rx();
+      "unknown_cw": case_unknown_cw();
       default: found = 1'b0;
     endcase
   endtask
@@ -583,6 +584,34 @@
       inject(1, fault_at(FK_IDLE, 0, FA_NEST_BC, cycle), '0, 1, "broadcast nested in an idle frame");
       if (frame_errors_b != errors_before + 2)
         tb_error($sformatf("broadcast nested in an idle frame: %0d framing errors at B, expected 2",
+                           frame_errors_b - errors_before));
+    end
+    stop_sources();
+    finish();
+  endtask
+
+  // UNKNOWN CONTROL WORDS
+  // A K28.7 word with a type character outside the table, and one with a known type and a K
+  // character in its parameter field, each in place of a payload word and of an ACK word on
+  // A's stream. In the codec the multi-lane layer turns both into error words first, so only
+  // this harness shows sdl_rrx taking them as framing errors, one episode each.
+  task automatic case_unknown_cw();
+    fault_action_e actions[2] = '{FA_UNKNOWN_CW, FA_K_IN_CW};
+    int unsigned errors_before;
+    endless_traffic();
+    knobs_a.source_pct = 8'd100;
+    knobs_b.source_pct = 8'd100;
+    start();
+    wait_cycles(300);
+    for (int i = 0; i < 4; i++) begin
+      errors_before = frame_errors_b;
+      if (i % 2 == 0)
+        inject(1, fault_at(FK_DATA, 3 + i, actions[i/2], cycle), '0, 1,
+               $sformatf("%s in a data frame", actions[i/2].name()));
+      else inject(1, fault_at(FK_ACK, 0, actions[i/2], cycle), '0, 1,
+                  $sformatf("%s in place of an ACK", actions[i/2].name()));
+      if (frame_errors_b != errors_before + 1)
+        tb_error($sformatf("%s: %0d framing errors at B, expected 1", actions[i/2].name(),
                            frame_errors_b - errors_before));
     end
     stop_sources();

@@ -325,6 +325,17 @@ module tb_dll_channel
           push_nested_bc(w.data[23], e);
           return;
         end
+        // D21.0 has non-zero disparity and is not in the control-word table
+        FA_UNKNOWN_CW: begin
+          e.word.k = 4'b0001;
+          e.word.data = {16'h5A3C, 8'h15, K28_7};
+          e.detect = 1'b1;
+        end
+        FA_K_IN_CW: begin
+          e.word.k = 4'b1001;
+          e.word.data = {K_FILL, 8'h3C, CW_CHAR_ACK, K28_7};
+          e.detect = 1'b1;
+        end
         default: return;
       endcase
     end

@@ -102,11 +102,13 @@ package tb_dll_pkg;
     FK_ANY     // any word of a frame, or ACK, NACK, FULL or ALIGN
   } frame_kind_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     FA_FLIP,  // one bit of the data, or of the parameter field of a control word
     FA_ERR,   // error word, as after a code or disparity error
     FA_DROP,  // word lost
-    FA_NEST_BC  // a broadcast frame built here follows the start word, see tb_dll_channel
+    FA_NEST_BC,  // a broadcast frame built here follows the start word, see tb_dll_channel
+    FA_UNKNOWN_CW,  // K28.7 and a type character outside the table in place of the word
+    FA_K_IN_CW  // an ACK type character and K27.7 in character 3 in place of the word
   } fault_action_e;
 
   typedef struct packed {
