@@ -100,8 +100,8 @@ Not yet tested
   ``retry_unknown_cw`` and ``retry_cw_k_flags`` in both builds left the arm at zero. The
   data link layer case ``unknown_cw`` (``make test-dll``) puts both words straight into
   ``sdl_rrx`` and reaches the arm in both builds, with one framing error and one episode
-  per word, so ``make coverage`` will count it from that case. The check in the arm is
-  still dead in the codec.
+  per word, and ``make coverage`` merges the data of that case. In the codec the check in
+  the arm is never used.
 - Verilator 5.052 does not count an ``if`` arm that ends in ``return`` inside a function,
   so three such ranges are excluded from the coverage figures
   (``dv/coverage/exclusions.tsv``). The rows name line numbers, and they do not span every
@@ -190,8 +190,8 @@ Weaknesses found by reasoning or by unit harnesses
   then arrives outside the episode. Our receiver counts a sequence error and starts a
   second episode, so one error gives two episodes, against the retry rule of the
   specification. ``sdl_rtx`` never nests that way (:doc:`rtx`, section Nesting), so two
-  codecs never meet the case, and with words in order and every line error detected no
-  other sequence puts a frame of the other polarity outside an episode.
+  codecs never meet the case. With words in order and every line error detected we found no
+  other sequence that puts a frame of the other polarity outside an episode.
   ``retry_other_polarity`` reaches the same receiver state with a frame whose polarity bit
   and END CRC are rewritten together, because the testbench rewrites words in place and
   cannot reorder them.
