@@ -8,18 +8,7 @@ Failing tests
 -------------
 
 A failing test stays in the suite and is listed in the known-failure file beside its test
-list, so it is reported but does not fail ``make test``.
-
-- ``retry_cw_k_flags`` (seed 69, listed for both builds). The test puts a K28.7 word with
-  the ACK type character and a FILL (K27.7) in character 3 in place of a payload word of a
-  data frame and of an ACK word between frames. :doc:`mlane` classes as error words only
-  words with a code error and K28.7 words whose type character is not in the table, so
-  this word should pass to ``sdl_rrx``, which counts a K flag on characters 1 to 3 as a
-  framing error (:doc:`rrx`). In both builds the receiving end counts a code error
-  instead (CODE_ERR rises by one, FRAME_ERR stays, and the lane code and disparity
-  counters stay), so the multi-lane layer turns the word into an error word. The episode,
-  the NACK, the resend and the delivery are as specified. Either the classification or
-  the two documents have to change.
+list, so it is reported but does not fail ``make test``. No test is listed at present.
 
 Targets
 -------

@@ -264,7 +264,7 @@ opportunity.
        because either can be a damaged ALIGN
    * - error
      - a word with ``lane_rx_err``, or K28.7 in character 0 with a type character that is
-       not in the table
+       not in the table or with a K flag on characters 1 to 3
    * - fill
      - IDLE, CC, INIT1, INIT2, INIT3, STANDBY and LOS control words, removed
 

@@ -275,7 +275,10 @@ The retry layer recovers any error without timeouts.
 - An error is a code or disparity error, a CRC-16 or CRC-8 error, a sequence error, a
   framing error (END with no frame open, a start word inside a frame, an SBF inside an
   idle or broadcast frame, a payload word in an FCT or idle frame, or more than 64
-  payload words) or a stripe error from the multi-lane layer.
+  payload words) or a stripe error from the multi-lane layer. A K28.7 word whose type
+  character is not in the table, or which has a K flag on characters 1 to 3, is not a
+  control word. The multi-lane layer passes it on as an error word, so it counts as a code
+  error.
 - On an error the receiver flips its expected polarity and sends NACK with the new
   polarity and the last accepted D number. Until a frame of the new polarity arrives, it
   drops every frame and repeats NACK at the END of each complete old-polarity frame, once

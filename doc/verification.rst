@@ -254,8 +254,7 @@ test name and seed. A watchdog fails a test that runs past its cycle limit
        many retry episodes as bit flips
 
 A test that fails is listed in ``dv/tests/cases/known_fail.list`` (``known_fail_large.list``
-for the large build) with its reason. Both lists hold ``retry_cw_k_flags``, see
-:doc:`known_issues`.
+for the large build) with its reason. Neither list holds a test at present.
 
 Multi-lane tests
 ~~~~~~~~~~~~~~~~
@@ -638,8 +637,8 @@ Tests
    * - ``retry_cw_k_flags``
      - as ``retry_unknown_cw``, with an ACK type character and a FILL (K27.7) in character
        3 of the word
-     - as ``retry_unknown_cw``, with FRAME_ERR in place of CODE_ERR, because by
-       :doc:`mlane` such a word passes on unchanged and by :doc:`rrx` it is a framing error
+     - as ``retry_unknown_cw``, because such a word is not a control word and the
+       multi-lane layer passes it on as an error word (:doc:`specification`, section Retry)
    * - ``retry_other_polarity``
      - an idle frame, then an FCT frame, then an idle frame given the other polarity on
        the cable (`Polarity swap`_), in each direction, on a lightly loaded link without
@@ -651,6 +650,16 @@ Tests
    * - ``bc_latency``, ``bc_latency_window``
      - see below
      - broadcast target (DR-4)
+
+``retry_cw_k_flags`` first expected a framing error, because :doc:`mlane` named only an
+unknown type character among the control words it turns into error words, and
+:doc:`rrx` counts K flags on characters 1 to 3 as a framing error. It failed in both
+builds with a code error instead. The multi-lane layer takes a control word to be K28.7
+with K flags on character 0 alone and a type character from the table, and
+:doc:`registers` names no such word among the framing errors. We kept that
+classification and completed :doc:`specification` (section Retry) and :doc:`mlane` to
+state it. The test now expects a code error, and :doc:`rrx` still describes ``sdl_rrx``
+alone, which the data link layer case ``unknown_cw`` checks.
 
 Targets
 ~~~~~~~

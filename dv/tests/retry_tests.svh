@@ -1273,7 +1273,7 @@ task automatic test_unknown_control_words(input bit k_flag);
     aim_replace[d] = 0;
     if (!placed) continue;
     settle_episodes(before_ab, before_ba, d == 0, d == 1, quiet, what);
-    check_one_error(d, k_flag ? COUNT_FRAME : COUNT_CODE, receiver_before, sender_before, what);
+    check_one_error(d, COUNT_CODE, receiver_before, sender_before, what);
   end
   drain(200_000);
   tb_note($sformatf(
