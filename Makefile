@@ -68,12 +68,12 @@ TB_BUILD_FLAGS := $(TB_FLAGS) $(COV_FLAGS)
 
 # TESTBENCH BUILD
 # Verilator inlines every test task into the initial block that calls them, which becomes
-# one C++ coroutine, the longest in the generated files (about 100,000 lines in the
-# top-level and the data link testbenches). gcc took over seven minutes on the top-level
-# one at -O1 and 43 s at -O0, so that file alone is compiled at -O0. The test code mostly
-# waits on the design. Every generated file is compiled on its own (--output-groups 0),
-# so that the coroutine does not share a unit with design code, and the compile joins the
-# job slots of the calling make.
+# C++ coroutines of up to about 100,000 lines in the top-level and the data link
+# testbenches. gcc took over seven minutes on the longest at -O1 and 43 s at -O0, and 14
+# minutes on one of 59,000 lines, so every file with a coroutine over 10,000 lines is
+# compiled at -O0. The test code mostly waits on the design. Every generated file is
+# compiled on its own (--output-groups 0), so that a coroutine does not share a unit with
+# design code, and the compile joins the job slots of the calling make.
 TB_CC_FLAGS := $(subst --binary,--cc --exe --main,$(TB_BUILD_FLAGS)) --output-groups 0
 
 # The Verilator run-time objects (verilated.o and the like) are compiled with the same
@@ -89,8 +89,8 @@ define tb_build
 	$(VERILATOR) $(TB_CC_FLAGS) -Mdir $(1) -F $(RTL_F) $(3) -o $(2) > $(1)/build.log 2>&1 \
 	  || (tail -40 $(1)/build.log; exit 1)
 	@cd $(1) && tasks=$$(awk '/^VlCoroutine .*\{$$/ { start = FNR } \
-	  /^}$$/ && start { if (FNR - start > longest) { longest = FNR - start; file = FILENAME } start = 0 } \
-	  END { if (longest > 10000) print file }' $(2)___024root__*.cpp); \
+	  /^}$$/ && start { if (FNR - start > 10000) long[FILENAME] = 1; start = 0 } \
+	  END { for (file in long) print file }' $(2)___024root__*.cpp); \
 	  { for file in $$tasks; do \
 	    printf '%s: override private OPT_FAST := -O0\n%s: override private VK_PCH_I_FAST :=\n' \
 	      $${file%.cpp}.o $${file%.cpp}.o; \
