@@ -34,14 +34,13 @@ are in the README and in :doc:`verification`.
   ``make synth`` wrote from the RTL of ``98edef6``, in 29 minutes on one core. It needs
   6.4 GB at its peak, most of it Verilator on the large build (:doc:`verification`,
   section Gate-level simulation).
-- ``.ci/run`` took 2,437 s (41 minutes) on two cores, measured on a clean clone of commit
-  ``44820b5`` (``taskset -c 0,1``, ``nproc`` 2). That is over the half hour that the
-  requirements aim at. The largest steps are ``make mutants-ci`` (798 s),
-  ``make coverage`` (767 s) and ``make -j2 tbs`` (633 s), see :doc:`verification`,
-  section Continuous integration. What remains is mostly the C++ compile of the
-  testbenches, the large top-level list and the two mutant rows (m35, m36) that compile a
-  whole top-level testbench. The unchanged ``make coverage`` took 906 s in the run before
-  and 767 s in this one, so the load on the rest of the machine moves the total by minutes.
+- ``.ci/run`` took 2,226 s (37 minutes) on two cores, measured on a clean clone of commit
+  ``0591804`` (``taskset -c 0,1``, ``nproc`` 2). That is over the half hour that the
+  requirements aim at. The largest steps are ``make coverage`` (860 s), ``make
+  mutants-ci`` (676 s) and ``make -j2 tbs`` (522 s), see :doc:`verification`, section
+  Continuous integration. What remains is mostly the C++ compile of the testbenches, the
+  large top-level list and the two mutant rows (m35, m36) that compile a whole top-level
+  testbench. The load on the rest of the machine moves the total by minutes.
 
 Not yet tested
 --------------
@@ -76,11 +75,10 @@ Not yet tested
   stalls from the internal ``stall`` vector of ``sdl_mlane_rx``. STRIPE_ERR itself is not
   read in that case, and no top-level test places two stripe errors in one cycle.
 - Lines and branches reachable but never reached in ``make coverage`` (the ``.ci/run`` of
-  commit ``c69338c``): the initialization timer of ``sdl_lane_fsm`` at its maximum, and
+  commit ``0591804``): the initialization timer of ``sdl_lane_fsm`` at its maximum, and
   deskew FIFO overflow and the group timer limit of ``sdl_mlane_rx`` (skew beyond 8 words).
   The END of an other-polarity frame outside an episode in ``sdl_rrx_seq`` (the second
-  outcome at line 84) is reached by ``retry_other_polarity`` in both builds, which has not
-  yet been part of a ``make coverage`` run.
+  outcome at line 84) is now reached by ``retry_other_polarity`` in both builds.
 - The arm of ``sdl_rrx_ident`` for a K28.7 word with an unknown type character or with K
   flags on its later characters (lines 97 to 100) cannot be reached from the codec's ports.
   ``sdl_mlane_rx`` passes a word with an unknown type character on as an error word, as
@@ -97,7 +95,7 @@ Not yet tested
   such arm. The arm of ``gap_after`` in ``sdl_rtx_out`` (lines 80 and 81), taken for every
   ACK, NACK or FULL word placed in a beat, and the arms of ``sdl_rrx_seq`` for an
   old-polarity END (line 83, whose END_REPEAT outcome is covered) and for a duplicate
-  (lines 97 and 98) are counted as not reached in the figures of ``c69338c``. The rows have
+  (lines 97 and 98) are counted as not reached in the figures of ``0591804``. The rows have
   not been corrected, so the figures are slightly low.
 - The proofs of the retry path (``retry`` on ``sdl_rtx_frame`` with ``sdl_rtx_retry``,
   ``rrx`` on ``sdl_rrx``, ``make formal``) are bounded at 12 and 15 cycles at 3-bit

@@ -2389,12 +2389,11 @@ aimed when the link monitor's aim hits the word, so random flips are not attribu
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The figures below are those of ``make coverage`` in the ``.ci/run`` of commit ``c69338c``,
-on a clean clone with six cores. Every list passed and every run left its data file: 59
-runs of ``small.list``, 105 of ``large.list``, the 22 cases of ``dll.list`` and the 24 of
-``mac.list`` in each build, and the two lane testbenches, 258 runs in all. Each of the six
-exclusion rows matched a point. Lines and branches of ``rtl/`` per unit, after the
-exclusions above:
+The figures below are those of ``make coverage`` in the ``.ci/run`` of commit ``0591804``,
+on a clean clone with two cores. Every list passed and every run left its data file: 62
+runs of ``small.list``, 109 of ``large.list``, the 23 cases of ``dll.list`` and the 25 of
+``mac.list`` in each build, and the two lane testbenches, 269 runs in all. Each of the six exclusion rows matched a
+point. Lines and branches of ``rtl/`` per unit, after the exclusions above:
 
 .. list-table::
    :header-rows: 1
@@ -2420,10 +2419,10 @@ exclusions above:
      - 185 of 186
      - 99.5
    * - ``sdl_rrx``
-     - 391 of 399
-     - 98.0
-     - 91 of 94
-     - 96.8
+     - 398 of 399
+     - 99.7
+     - 92 of 94
+     - 97.9
    * - ``sdl_mac``
      - 229 of 229
      - 100.0
@@ -2445,12 +2444,15 @@ exclusions above:
      - 16 of 16
      - 100.0
    * - total
-     - 2682 of 2696
-     - 99.5
-     - 761 of 768
-     - 99.1
+     - 2689 of 2696
+     - 99.7
+     - 762 of 768
+     - 99.2
 
-Hits per cover point, both directions summed:
+The ``sdl_rrx`` figures rose from 391 lines and 91 branches in the ``.ci/run`` of
+``c69338c``, through the data link layer case ``unknown_cw`` and ``retry_other_polarity``.
+Every other unit gave the same figures as there. Hits per cover point, both directions
+summed, in the ``.ci/run`` of ``c69338c`` (59 and 105 top-level runs):
 
 .. list-table::
    :header-rows: 1
@@ -2893,9 +2895,11 @@ lists. We keep it down in these ways, and none of them removes a test or a check
 - Verilator inlines every test task into the ``initial`` block that calls them, which
   becomes one C++ coroutine, about 100,000 lines in the top-level testbench (140,000
   before the APB change). gcc took 439 s on the 140,000-line file at ``-O1`` and 43 s at
-  ``-O0``, so the build compiles that file alone at ``-O0``, in the unit testbenches too
-  where it passes 10,000 lines. Every generated file is compiled on its own (``--output-groups 0``), so that
-  the coroutine shares no compile unit with design code. ``qos_share`` ran in 250 s with
+  ``-O0``, so the build compiles every file with a coroutine over 10,000 lines at ``-O0``,
+  in the unit testbenches too. Until the last tests were added only the file with the
+  longest coroutine was, and a second one of 59,000 lines then took 14 minutes at ``-O1``
+  (36 s at ``-O0``). Every generated file is compiled on its own (``--output-groups 0``),
+  so that a coroutine shares no compile unit with design code. ``qos_share`` ran in 250 s with
   the coroutine at ``-O0`` and no testbench counters, the same as before either change, so
   the test code costs no measurable run time at ``-O0``.
 - The design is compiled at ``-O1`` and code that runs once (constructors, the coverage
@@ -2984,6 +2988,19 @@ results and the extended receive proof of ``make formal-deep`` (outside CI) to `
 passed in 2,555 s (43 minutes): ``make lint elab`` 22 s, ``make -j2 tbs`` 617 s, ``make
 coverage`` 741 s, ``make synth-ram-check`` 8 s, ``make formal`` 202 s and ``make
 mutants-ci`` 965 s, with the same mutant verdicts and coverage figures.
+
+The release commit ``0591804`` adds six tests (``dll_fresh_outage_full_mask``,
+``retry_unknown_cw``, ``retry_cw_k_flags``, ``retry_other_polarity``, the data link layer
+case ``unknown_cw`` and the ``sdl_mac`` unit test ``bw_limit``) and compiles every long
+coroutine at ``-O0``. On a clean clone, pinned the same way, it passed in 2,226 s
+(37 minutes): ``make lint elab`` 17 s, ``make -j2 tbs`` 522 s, ``make coverage`` 860 s,
+``make synth-ram-check`` 8 s, ``make formal`` 143 s and ``make mutants-ci`` 676 s (m35 343 s,
+m36 215 s). Every test passed, 62 runs of the small top-level list and 109 of the large
+one, with 99.7 % of lines and 99.2 % of branches of ``rtl/`` and every cover point of the
+plan hit, and the mutant verdicts were those above. The same commit on six cores
+(``taskset -c 2-7``), run beside it, passed in 1,042 s with the same results. The longest
+tests of the large list were ``qos_share`` (130 s), ``qos_share_100m`` (126 s),
+``retry_target`` (108 s) and ``lane_ppm`` (53 s).
 
 Gate-level simulation
 ---------------------

@@ -63,7 +63,7 @@ register header in `sw/sdl_lnk_regs.h`.
 
 The test command, which `.ci/run` calls with `N` set to the number of cores (`nproc`), is
 `make lint elab && make -jN tbs JOBS=N && make coverage && make synth-ram-check JOBS=N && make formal JOBS=N && make mutants-ci JOBS=N`.
-On two cores `.ci/run` took 41 and 43 minutes (2,437 s on commit `44820b5` and 2,555 s on `6ee57c3`, measured step by step in `doc/verification.rst`, section Continuous integration).
+On two cores `.ci/run` took 37 minutes (2,226 s on commit `0591804`, measured step by step in `doc/verification.rst`, section Continuous integration), and on six cores 17 minutes (1,042 s).
 
 | Target | What it runs |
 |---|---|
