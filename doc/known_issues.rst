@@ -214,7 +214,9 @@ Weaknesses found by reasoning or by unit harnesses
   channel below 8, the delayed flag clear and a number equal to the next D number expected),
   the broadcast's 8 bytes are delivered on a VC and the data frame of that number is later
   dropped as a duplicate. Fewer than four errors in a type character give a code error or
-  a character outside the table, which is a framing error, and both start a retry. SFCT and
+  a type character outside the table. The multi-lane layer passes a K28.7 word with a type
+  character outside the table on as an error word, which is counted as a code error, and
+  both start a retry. SFCT and
   SIF are also four bits from SBF and from each other, and SIF four from SDF. Which of
   those swaps pass the receiver's checks was not worked out. Starting the CRC-16 from a
   value that depends on the start word's type would close the case. That is a change of

@@ -180,6 +180,12 @@ CYCLES   19:0    RW      31250  core cycles per slot on the internal timer (100 
                                 Zero stops the timer.
 =======  ======  ======  =====  =====================================================
 
+A new period applies to the slot that is running. When the timer has already passed the new
+period, the slot changes in the third cycle after the write's access cycle, and SLOT_STATUS
+and the cut of a frame in progress change with it. Periods of 1 and 2 cycles are not
+supported, because the grant is low in the cycle of a slot change and in the cycle after,
+so no data frame would start.
+
 SLOT_STATUS (0x020, read-only)
 
 =======  ======  ======  =====  =====================================================
@@ -251,12 +257,14 @@ Offset  Register          Counts
                           included, and one for each link-up without a peer reset
 0x210   STRIPE_ERR        cycles in which the multi-lane layer raised a stripe error
 0x214   ALIGN_ERR         ALIGN columns rejected by the multi-lane layer
-0x218   NACK_TX           NACK words sent
+0x218   NACK_TX           NACK words loaded for sending, also one that a transmit
+                          mask change then drops before it reaches the lanes
 0x21C   NACK_RX           good NACK words received
 0x220   RETRY_TX          resends started by our transmitter
 0x224   RETRY_RX          retry episodes started by our receiver
 0x228   FRAMES_RESENT     END words of data and FCT frames placed on the lanes again
-0x22C   FULL_TX           FULL words sent
+0x22C   FULL_TX           FULL words loaded for sending, also one that a transmit
+                          mask change then drops before it reaches the lanes
 0x230   FULL_RX           good FULL words received
 0x234   PEER_RESET        peer resets seen at link-up
 0x238   FRAMES_LOST       unacknowledged frames flushed by a peer reset

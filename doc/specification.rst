@@ -56,6 +56,10 @@ A word is 32 bits, four characters, 40 bits on the line. A lane moves 20 bits pe
 so one word every two cycles, and four lanes fill the 64-bit datapath at 312.5 MHz
 (2.5 GB/s).
 
+A small build can face a large one. The link then runs on lane 0 and carries VCs 0 and 1.
+Credit is counted up to 4095 words in either build, whatever the far end's buffer size, and
+an FCT for a VC that a build lacks is ignored.
+
 Clocks and resets
 -----------------
 
