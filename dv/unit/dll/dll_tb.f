@@ -8,5 +8,6 @@ tb_dll_bc_source.sv
 tb_dll_bc_sink.sv
 tb_dll_scoreboard.sv
 tb_dll_bc_check.sv
+tb_dll_spacing.sv
 tb_dll_end.sv
 tb_sdl_dll.sv

@@ -555,6 +555,8 @@
       "link_restart": case_link_restart();
       "bc_nest_rx": case_bc_nest_rx();
       "unknown_cw": case_unknown_cw();
+      "rollback_take": case_rollback_take();
+      "nack_mask_change": case_nack_mask_change();
       default: found = 1'b0;
     endcase
   endtask
@@ -616,4 +618,115 @@
     end
     stop_sources();
     finish();
+  endtask
+
+  // ROLLBACK IN THE CYCLE OF A NEW GRANT
+  // Only VC0 of end A sends, in frames of 64 words on a short channel, so the frames ahead
+  // of the one in progress are acknowledged and a mask change late in a frame rolls it back
+  // with no resend to follow. The grant for VC0 is then offered in the rollback cycle and its
+  // SDF can be loaded there. No payload word of VC0 may be taken in that cycle, which the VC
+  // buffer model checks, and the scoreboard sees every word once and in order.
+  task automatic case_rollback_take();
+    int unsigned grants_before;
+    int unsigned waited;
+    for (int v = 0; v < int'(NV); v++) begin
+      knobs_a.words[v] = (v == 0) ? 16'd8000 : 16'd0;
+      knobs_b.words[v] = '0;
+    end
+    knobs_a.bc_count = '0;
+    knobs_b.bc_count = '0;
+    knobs_a.len_random = 1'b0;
+    knobs_a.source_pct = 8'd100;
+    knobs_a.grant_pct = 8'd100;
+    chan_knobs_ab.delay = 16'd2;
+    chan_knobs_ba.delay = 16'd2;
+    chan_knobs_ab.ready_pct = 8'd100;
+    chan_knobs_ba.ready_pct = 8'd100;
+    chan_knobs_ab.throttle_pct = '0;
+    chan_knobs_ba.throttle_pct = '0;
+    chan_knobs_ab.idle_pct = '0;
+    chan_knobs_ba.idle_pct = '0;
+    start();
+    wait_cycles(300);
+    grants_before = rollback_grants_a;
+    for (int i = 0; i < 16; i++) begin
+      waited = 0;
+      while (!(chan_ab.outer == FK_DATA && chan_ab.outer_count >= 44 + 4 * (i % 4)) &&
+             waited < FAULT_WAIT_CYCLES) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= FAULT_WAIT_CYCLES) tb_error("no long data frame open for the mask change");
+      mask_change_a <= 1'b1;
+      @(posedge clk);
+      mask_change_a <= 1'b0;
+      wait_cycles(150);
+    end
+    stop_sources();
+    finish();
+    $display("  rollback cycles with an SDF of the rolled-back VC: %0d", rollback_grants_a - grants_before);
+    if (rollback_grants_a == grants_before)
+      tb_error("no SDF of the rolled-back VC was loaded in its rollback cycle");
+  endtask
+
+  // NACK REPEATS ACROSS A MASK CHANGE
+  // An error word on A's stream starts an episode at B. On a long channel A goes on sending
+  // short frames of the old polarity for a round trip, so B repeats its NACK at their ENDs.
+  // B's transmit mask changes three or four cycles after its second NACK word of the episode
+  // was taken, which drops the words loaded after that NACK but not the NACK itself. The NACK
+  // words that reach A must still be at least 16 words apart. No drop fault is injected, so
+  // the channel output shows every word that was placed on the lanes.
+  task automatic case_nack_mask_change();
+    int unsigned before_b;
+    int unsigned waited;
+    int unsigned nacks;
+    endless_traffic();
+    knobs_a.bc_count = '0;
+    knobs_b.bc_count = '0;
+    knobs_a.len_cap = 7'd4;
+    knobs_a.len_random = 1'b0;
+    knobs_a.source_pct = 8'd100;
+    knobs_a.grant_pct = 8'd100;
+    chan_knobs_ab.delay = 16'd60;
+    chan_knobs_ba.delay = 16'd60;
+    chan_knobs_ba.ready_pct = 8'd100;
+    chan_knobs_ba.throttle_pct = '0;
+    chan_knobs_ba.idle_pct = '0;
+    chan_knobs_ba.mask_drop_cycles = 2'd3;
+    start();
+    wait_cycles(600);
+    for (int i = 0; i < 6; i++) begin
+      before_b = episodes_rrx_b;
+      @(posedge clk);
+      faults_ab <= {fault_t'(0), fault_t'(0), fault_t'(0), fault_at(FK_DATA, 2, FA_ERR, cycle)};
+      arm_ab <= arm_ab + 1;
+      nacks = 0;
+      waited = 0;
+      while (nacks < 2 && waited < FAULT_WAIT_CYCLES) begin
+        @(posedge clk);
+        waited++;
+        if (tx_ready_b && has_word(tx_words_b, tx_valid_b, CW_NACK)) nacks++;
+      end
+      if (nacks < 2) tb_error($sformatf("round %0d: B repeated no NACK", i));
+      wait_cycles(3 + i % 2);
+      mask_change_b <= 1'b1;
+      @(posedge clk);
+      mask_change_b <= 1'b0;
+      wait_cycles(settle_cycles());
+      if (episodes_rrx_b != before_b + 1)
+        tb_error($sformatf("round %0d: %0d retry episodes at B, expected 1", i, episodes_rrx_b - before_b));
+      expected_b++;
+      faults_ab <= '0;
+    end
+    stop_sources();
+    finish();
+    $display("  NACK repeats at A: %0d, %0d across an abort ALIGN, fewest words between two: %0d",
+             nack_pairs_ba, nack_pairs_abort_ba, nack_least_ba);
+    if (nack_pairs_abort_ba == 0) tb_error("no NACK repeat across a mask change reached A");
+    if (nack_close_ba != 0)
+      tb_error($sformatf("%0d NACK words closer than 16 words to the one before, fewest %0d words",
+                         nack_close_ba, nack_least_ba));
+    if (ack_close_ba != 0 || full_close_ba != 0)
+      tb_error($sformatf("ACK or FULL words closer than their rule: %0d ACK, %0d FULL", ack_close_ba,
+                         full_close_ba));
   endtask

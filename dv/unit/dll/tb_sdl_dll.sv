@@ -250,6 +250,71 @@ module tb_sdl_dll;
       .mid_frame(mid_frame_ba)
   );
 
+  // SPACING ON THE LANES
+  int unsigned nack_pairs_ab;
+  int unsigned nack_pairs_ba;
+  int unsigned nack_pairs_abort_ab;
+  int unsigned nack_pairs_abort_ba;
+  int unsigned nack_close_ab;
+  int unsigned nack_close_ba;
+  int unsigned nack_least_ab;
+  int unsigned nack_least_ba;
+  int unsigned ack_pairs_ab;
+  int unsigned ack_pairs_ba;
+  int unsigned ack_close_ab;
+  int unsigned ack_close_ba;
+  int unsigned full_pairs_ab;
+  int unsigned full_pairs_ba;
+  int unsigned full_close_ab;
+  int unsigned full_close_ba;
+
+  tb_dll_spacing #(
+      .CFG(CFG)
+  ) spacing_ab (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dll_reset(dll_reset),
+      .words(rx_words_b),
+      .valid(rx_valid_b),
+      .nack_pairs(nack_pairs_ab),
+      .nack_pairs_abort(nack_pairs_abort_ab),
+      .nack_close(nack_close_ab),
+      .nack_least(nack_least_ab),
+      .ack_pairs(ack_pairs_ab),
+      .ack_close(ack_close_ab),
+      .full_pairs(full_pairs_ab),
+      .full_close(full_close_ab)
+  );
+
+  tb_dll_spacing #(
+      .CFG(CFG)
+  ) spacing_ba (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dll_reset(dll_reset),
+      .words(rx_words_a),
+      .valid(rx_valid_a),
+      .nack_pairs(nack_pairs_ba),
+      .nack_pairs_abort(nack_pairs_abort_ba),
+      .nack_close(nack_close_ba),
+      .nack_least(nack_least_ba),
+      .ack_pairs(ack_pairs_ba),
+      .ack_close(ack_close_ba),
+      .full_pairs(full_pairs_ba),
+      .full_close(full_close_ba)
+  );
+
+  // ROLLBACK CYCLES
+  // Cycles in which end A loads the SDF of a grant for the VC that it rolls back, the case in
+  // which a payload word of that VC could be taken in the same beat.
+  int unsigned rollback_grants_a;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rollback_grants_a <= 0;
+    else if (end_a.txb_rollback_valid && end_a.grant_take && end_a.grant.vc == end_a.txb_rollback_vc)
+      rollback_grants_a <= rollback_grants_a + 1;
+  end
+
   // SCOREBOARDS
   logic [MAX_VCS-1:0][31:0] delivered_ab;
   logic [MAX_VCS-1:0][31:0] delivered_ba;
