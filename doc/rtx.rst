@@ -123,8 +123,8 @@ assertions check the second one:
 
 ``ack_sent`` pulses in the cycle the ACK or NACK word is loaded, so the numbers sent are
 those shown on ``ack_req`` in that cycle. The 16-word gap is counted over words loaded
-into the output stage. The ACK and FULL gaps restart from zero at ``mask_change`` and
-while ``link_up`` is low, because the multi-lane layer drops words that were already
+into the output stage. The NACK, ACK and FULL gaps restart from zero at ``mask_change``
+and while ``link_up`` is low, because the multi-lane layer drops words that were already
 loaded.
 
 Main stream
@@ -145,6 +145,9 @@ A frame that starts from ``grant``, ``fct_req`` or the resend queue is fixed at 
 word. The grant and the FCT request are sampled in that cycle, and ``grant_take`` or
 ``fct_take`` pulses with it. Payload words of a first transmission come from the VC buffer
 head, those of a resend from the resend queue, and a frame waits while its source is empty.
+No payload word is taken from the VC buffers in a cycle of ``txb_rollback_valid``, because
+``sdl_vcb`` does not allow a take from the VC it rolls back. A frame whose SDF is loaded in
+that cycle takes its first payload word in a later one.
 
 The ALIGN word is ``cw_word_crc8`` of ALIGN with ``abort_frame`` set and a zero mask.
 ``sdl_mlane`` replaces it by an ALIGN column with the current mask.
@@ -435,7 +438,7 @@ Assertions
 Each module ends with concurrent assertions. They check that both windows are never
 exceeded, that a retry buffer write lands only in allocated space, that the retry RAM is
 never read and written in one cycle, that grants, FCTs and broadcasts are taken only while
-offered and words only while available, that ``tx_valid`` is contiguous and an offered beat
+offered and words only while available and never in a rollback cycle, that ``tx_valid`` is contiguous and an offered beat
 stays unchanged until taken, that the frame, word and broadcast queues never overflow or
 underflow, that frames are allocated in number order, that a descriptor is fetched only
 for a frame still held, that no broadcast frame starts inside an FCT or idle frame, that

@@ -1051,7 +1051,8 @@ Everything around them is a model written from the specification:
 
 - one word channel per direction in place of ``sdl_mlane`` and the lanes, with a fixed
   delay, random ``tx_ready`` backpressure, gaps and IDLE words on the receive side, and at a
-  mask change the loss of the last beat and an abort ALIGN word in stream order;
+  mask change the loss of the beats of the last one to three cycles and an abort ALIGN word
+  in stream order;
 - per end, the head words of each TX VC buffer with commit and rollback, a grant model that
   keeps to the rules of :doc:`mac` for its neighbours, an FCT source that announces the
   free space of its own receive side, a broadcast source, and a receive broadcast FIFO that
@@ -1189,6 +1190,18 @@ watchdog of 400,000 cycles and waits up to 30,000 cycles for each fault to find 
        character and K27.7 in character 3
      - one episode and one framing error at B per word (:doc:`rrx`), traffic delivered
        intact
+   * - ``rollback_take``
+     - only VC0 of end A sends, in 64-word frames on a 2-cycle channel, and sixteen mask
+       changes fall late in a frame, so the grant for VC0 is offered in the rollback cycle
+     - at least one SDF of the rolled-back VC loaded in its rollback cycle, no take of that
+       VC in that cycle, all delivered once and in order
+   * - ``nack_mask_change``
+     - six errors on A's stream with a 60-cycle channel and 4-word frames, so B repeats its
+       NACK, and B's mask changes 3 or 4 cycles after its second NACK word of each episode,
+       dropping the beats of the last three cycles
+     - one episode each; at A's channel output at least one NACK repeat across an abort
+       ALIGN, and at least 16 words between two NACK words and between two ACK words and
+       64 between two FULL words
 
 Every case prints the retry timing it saw, and ``+TRACE`` prints each word entering a
 channel and every event of the two units.

@@ -273,7 +273,10 @@ module sdl_rtx_frame
         source_ok   = 32'(rs_count) > source_index;
         source_word = rs_words[source_index[IDX_W-1:0]];
       end else begin
-        source_ok   = txb_vc == state.vc && txb_avail[source_index[IDX_W-1:0]];
+        // Nothing is taken from the VC buffers in the rollback cycle, because the buffer
+        // drops a take of the VC it rolls back. Only a frame whose SDF is loaded in that
+        // cycle can be held, and its first word goes out a cycle later.
+        source_ok = !txb_rollback_valid && txb_vc == state.vc && txb_avail[source_index[IDX_W-1:0]];
         source_word = txb_words[source_index[IDX_W-1:0]];
       end
       if (!stop) begin
@@ -594,6 +597,10 @@ module sdl_rtx_frame
   a_frame_end_marked :
   assert property (@(posedge clk) disable iff (!rst_n) (main_frame_end & ~main_end) == '0)
   else $error("sdl_rtx_frame: END mark on a word that is not an END");
+
+  a_no_take_on_rollback :
+  assert property (@(posedge clk) disable iff (!rst_n) txb_rollback_valid |-> txb_take == '0)
+  else $error("sdl_rtx_frame: words taken from a VC buffer in the cycle of a rollback");
 
   a_sif_after_bcast :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -103,6 +103,7 @@ module sdl_rtx_out
       // Words dropped by the lane switch shorten the gaps seen at the far end, so restart
       // them.
       ack_gap <= '0;
+      nack_gap <= '0;
       full_gap <= '0;
       if (dll_reset) begin
         ack_gap  <= GAP_MAX;
@@ -117,6 +118,7 @@ module sdl_rtx_out
       // Words in flight are lost while the link is down, as at a mask change.
       if (!link_up) begin
         ack_gap  <= '0;
+        nack_gap <= '0;
         full_gap <= '0;
       end
       if (load) begin
