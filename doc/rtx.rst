@@ -390,7 +390,7 @@ committed test.
   broadcast frame stands in front.
 - ``ack_req.nack_pending`` to NACK on ``tx_words``: one cycle, more while a broadcast frame
   is being sent, while the ALIGN word of our own resend is due, or within 16 words of the
-  previous NACK.
+  previous NACK or of a mask change without a DLL reset.
 
 In the large build ``tx_ready`` is high in nearly every cycle, because four lanes take two
 words a cycle, so the output stage holds one beat and a word in front costs half a cycle.
