@@ -78,7 +78,7 @@ Not yet tested
   commit ``0591804``): the initialization timer of ``sdl_lane_fsm`` at its maximum, and
   deskew FIFO overflow and the group timer limit of ``sdl_mlane_rx`` (skew beyond 8 words).
   The END of an other-polarity frame outside an episode in ``sdl_rrx_seq`` (the second
-  outcome at line 84) is now reached by ``retry_other_polarity`` in both builds.
+  outcome at line 87) is now reached by ``retry_other_polarity`` in both builds.
 - The arm of ``sdl_rrx_ident`` for a K28.7 word with an unknown type character or with K
   flags on its later characters (lines 97 to 100) cannot be reached from the codec's ports.
   ``sdl_mlane_rx`` passes a word with an unknown type character on as an error word, as
@@ -94,9 +94,9 @@ Not yet tested
   (``dv/coverage/exclusions.tsv``). The rows name line numbers, and they do not span every
   such arm. The arm of ``gap_after`` in ``sdl_rtx_out`` (lines 80 and 81), taken for every
   ACK, NACK or FULL word placed in a beat, and the arms of ``sdl_rrx_seq`` for an
-  old-polarity END (line 83, whose END_REPEAT outcome is covered) and for a duplicate
-  (lines 97 and 98) are counted as not reached in the figures of ``0591804``. The rows have
-  not been corrected, so the figures are slightly low.
+  old-polarity END (line 86, whose END_REPEAT outcome is covered) and for a duplicate
+  (lines 100 and 101) are counted as not reached in the figures of ``0591804``. The rows
+  have not been corrected, so the figures are slightly low.
 - The proofs of the retry path (``retry`` on ``sdl_rtx_frame`` with ``sdl_rtx_retry``,
   ``rrx`` on ``sdl_rrx``, ``make formal``) are bounded at 12 and 15 cycles at 3-bit
   numbers, which reach no wrap (about 24 cycles). At 2-bit numbers ``retry_wrap`` (D
@@ -167,17 +167,13 @@ Weaknesses found by reasoning or by unit harnesses
   buffer, because ``tready`` is a register and must leave room for a three-word last
   beat. A slot cut still held in ``sdl_rtx`` lets a later ``SLOT_MASK`` write cut the
   frame in progress.
-- The specification lets a far end nest a broadcast inside an FCT frame, and FCT frames are
-  never aborted. A far end that puts a broadcast of the new polarity inside an FCT frame of
-  the old polarity across a NACK ends our episode with the broadcast, and the FCT's END
-  then arrives outside the episode. Our receiver counts a sequence error and starts a
-  second episode, so one error gives two episodes, against the retry rule of the
-  specification. ``sdl_rtx`` never nests that way (:doc:`rtx`, section Nesting), so two
-  codecs never meet the case. With words in order and every line error detected we found no
-  other sequence that puts a frame of the other polarity outside an episode.
-  ``retry_other_polarity`` reaches the same receiver state with a frame whose polarity bit
-  and END CRC are rewritten together, because the testbench rewrites words in place and
-  cannot reorder them.
+- ``sdl_rrx``: when the start word of an FCT frame arrives as an error word, that error
+  starts the retry episode. A far end that keeps the FCT frame open across our NACK and
+  nests a broadcast of the new polarity in it ends the episode before the FCT's END, and
+  the END then finds no frame open. That is a framing error, so one error gives two
+  episodes. The stale frame rule of :doc:`specification` ("Frames") covers only frames
+  whose start word arrived. ``sdl_rtx`` never nests a broadcast in an FCT frame, so two
+  codecs never meet the case. Found by reasoning, no test places it.
 - ``sdl_rrx_ident`` keeps one ACK, one NACK and one FULL word per beat. The far end's
   16-word spacing keeps them to one per beat, but a far end that breaks the spacing would
   lose one from NACK_RX or FULL_RX.

@@ -141,11 +141,18 @@ CRC and was not marked bad is judged on its start word parameters:
 Case                                          Outcome
 ============================================  ===================================================
 other polarity, episode under way             dropped, NACK repeated
+stale data or FCT frame                       dropped silently
 other polarity, no episode                    sequence error
 current polarity, number = last + 1           accepted, the episode ends
 current polarity, last + 1 - number in 1..64  duplicate, dropped silently, the episode ends
 current polarity, any other number            the episode ends, then a sequence error
 ============================================  ===================================================
+
+The rows are tried in order. A data or FCT frame is stale when its polarity is one of the
+stale polarities of :doc:`specification` ("Frames"). ``sdl_rrx_seq`` keeps them as two
+flags. A broadcast END that ends an episode sets the flag of the polarity before the
+episode, and every SDF, SFCT, SIF and outer END clears both, the END after its own
+verdict.
 
 Numbers are taken modulo 128, and in general modulo ``2 ** CFG.seq_w`` with a duplicate
 range of half that. Broadcasts are checked against space B and the others
@@ -285,5 +292,6 @@ every END closes a frame that was opened, that the commit pointer only moves for
 at most one maximum frame, that no write of either holding buffer lands on a row or entry
 still waiting to drain, that no broadcast is committed ahead of its own payload in a beat,
 that an episode starts only when none is under way and always flips the polarity and sets
-``nack_pending``, that nothing is accepted during an episode, that ``ack_sent`` comes only
-for a pending ACK, and that broadcast exits never pass accepted broadcasts.
+``nack_pending``, that nothing is accepted during an episode, that a polarity turns stale
+only when an episode ends, that ``ack_sent`` comes only for a pending ACK, and that
+broadcast exits never pass accepted broadcasts.

@@ -113,11 +113,9 @@ assertions check the second one:
 - NACK, ACK and FULL are never placed inside a broadcast frame. They wait for its END,
   which is at most three words away.
 - A broadcast frame starts only between two main-stream frames or between two words of a
-  data frame, never inside an FCT or idle frame. The reason is the retry episode at the
-  far end. A broadcast of the new polarity placed inside an FCT or idle frame of the old
-  polarity ends the far end's wait for the new polarity before that frame closes. The
-  far end then judges the old-polarity frame as a sequence error and starts a second
-  episode with no fault on the line.
+  data frame, never inside an FCT or idle frame. Inside an idle frame it is a framing
+  error. An FCT frame is two words long, so a broadcast gains at most one word by
+  nesting in it.
 - After a NACK of the other polarity no broadcast frame starts, and no NACK, ACK or FULL
   word is loaded, until the ALIGN word has been loaded. This keeps the resend start short.
 

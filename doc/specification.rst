@@ -238,10 +238,25 @@ frame, and a frame's CRC and word count skip them. A broadcast frame nested in a
 FCT frame is skipped in the same way. An SBF inside an idle frame or inside another
 broadcast frame is a framing error, because SIF names the last B number sent before it and
 a broadcast accepted before the idle frame's END would put the receiver one number ahead.
-A transmitter may nest less than this. ``sdl_rtx`` nests broadcasts only in data frames,
-because a new-polarity broadcast inside an old-polarity FCT would end the far end's retry
-wait before the FCT closes. Frames and packets are independent, so a data frame can end one
-packet and start the next.
+A transmitter may nest less than this, and ``sdl_rtx`` nests broadcasts only in data
+frames. Frames and packets are independent, so a data frame can end one packet and start
+the next.
+
+FCT frames are never aborted, so a far end can keep an FCT frame of the old polarity open
+across our NACK and nest a broadcast of the new polarity in it. That broadcast ends the
+retry episode while the FCT frame is still open, and the same holds for a data frame that
+the far end keeps open. The receiver therefore keeps a set of stale polarities for the open
+data or FCT frame:
+
+- when a broadcast ends a retry episode, the polarity that was current before that episode
+  is added to the set, so several episodes that end inside one frame add one each;
+- the set is emptied when a data, FCT or idle frame opens and when the outer frame closes.
+
+At its END, a frame whose polarity is in the set and whose CRC-16 is good is dropped
+without an error and without a NACK, and it neither ends an episode nor is accepted,
+unless an episode is under way and the frame has the other polarity, which repeats the
+NACK as in `Retry`_. A stale frame was started before the far end turned to the new
+polarity, so it is sent again in the resend. One error therefore still gives one episode.
 
 The CRC-16 is x^16 + x^12 + x^5 + 1 (``1021``), starting from all ones, fed most
 significant bit first over the start word's ``p`` and then each payload word as the

@@ -526,11 +526,11 @@ Polarity swap
 
 The sending end changes polarity only on a NACK of the other polarity, and words arrive in
 order, so every frame of the old polarity reaches the far end before the first frame of the
-new one, which ends the episode there. A good frame of the other polarity outside an
-episode therefore takes either a far end that nests a broadcast of the new polarity inside
-an FCT frame of the old one, which the specification allows and ``sdl_rtx`` does not do
-(:doc:`rtx`, section Nesting), or an error that the CRC-16 does not find. We make the
-second on the cable. A block in ``sdl_tb_top`` decodes ``tx_data`` of every lane of one
+new one, which ends the episode there. A far end that nests a broadcast of the new
+polarity inside an FCT frame of the old one ends the episode before that frame closes, but
+the frame is then stale and dropped (:doc:`specification`, "Frames"). A good frame of the
+other polarity outside an episode therefore takes an error that the CRC-16 does not find,
+and we make one on the cable. A block in ``sdl_tb_top`` decodes ``tx_data`` of every lane of one
 direction a quarter cycle after each edge, as the credit boost below does, and uses the
 rewrite controls of the lane that carries each word. The next SIF or SFCT gets its
 polarity bit inverted, and the END that closes the frame gets the CRC-16 of the new
@@ -1918,6 +1918,12 @@ The harness adds three things to the sender and the line of `Receive delivery`_:
   receive FIFO of the port is a count, and ``bc_exit`` is free while it holds a broadcast.
   ACKs of space B go back through a one-word slot of their own, like those of space D.
 - ``link_up`` is free in every cycle, and words keep arriving while it is low.
+- Held frames. When a NACK of the other polarity arrives while a data or FCT frame is
+  open and no broadcast is open, the free input ``hold_request`` may keep that frame open
+  with its old polarity and CRC. Broadcasts of the new polarity can then nest in it, and
+  after its END the sender sends the abort ALIGN and resends from the NACK's number. An
+  FCT frame held this way is what the specification allows, because FCT frames are never
+  aborted. A held data frame goes beyond it, and the receiver takes it the same way.
 
 The line of ``rrx_ext`` loses no word and shows every fault as an error word, an END with a
 wrong CRC or a control word with a wrong CRC-8. An SBF and an SDF with equal parameter
@@ -1953,7 +1959,12 @@ and link events", "Latency" and "Events") and :doc:`specification` ("Retry"), ar
   frame open, so two cycles later ``ev.ev_frame_err`` counts it and ``ev.ev_frame_ok`` is
   zero (``p_cut_end``);
 - a fall of ``link_up`` in a cycle without a word, ``link_restart`` or ``dll_reset`` gives
-  no error event and starts no episode (``p_fall_quiet``).
+  no error event and starts no episode (``p_fall_quiet``);
+- the END of a held frame with a good CRC, which reaches ``sdl_rrx`` while its outer frame
+  is open and no broadcast is open there, without ``link_restart``, ``dll_reset`` or a fall
+  of ``link_up``, counts no CRC, sequence or framing error and starts no episode two
+  cycles later (``p_held_end``). A new-polarity broadcast nested in the held frame may
+  have ended the episode before it, so one error gives one episode in that case too.
 
 A fall that cleared the last accepted numbers or the committed rows would let a resent
 frame be delivered twice or skip a frame, which ``p_delivery`` forbids. No fault of that
@@ -1966,7 +1977,9 @@ nested control word accepted and a delivery after a fall of ``link_up`` (step 7)
 broadcast delivered (step 8), an FCT with a nested broadcast delivered (step 9), a data
 frame with a nested broadcast accepted and an ACK of space B sent after a broadcast left
 the FIFO (step 10), a broadcast released by an ACK of space B (step 11) and a broadcast
-delivered after the sender has taken a NACK and resent (step 13).
+delivered after the sender has taken a NACK and resent (step 13). ``c_held_old_end`` is
+the END of a held frame that finds no episode under way and the other polarity, which
+is the case of the stale frame rule.
 
 Harness rules
 ~~~~~~~~~~~~~
@@ -2058,7 +2071,8 @@ unless:
    * - ``rrx``: ``p_delivery``, ``p_fct``, ``p_nack_time``
      - ``a_delivery``, ``a_fct``, ``a_nack_time`` in ``sdl_fv_rrx``
    * - ``rrx_ext``: ``p_ack_rx``, ``p_nack_rx``, ``p_full_rx``, ``p_full_ack``,
-       ``p_crc8_nack``, ``p_broadcast``, ``p_b_ack``, ``p_cut_end``, ``p_fall_quiet``
+       ``p_crc8_nack``, ``p_broadcast``, ``p_b_ack``, ``p_cut_end``, ``p_fall_quiet``,
+       ``p_held_end``
      - ``a_`` assertions of the same names in ``sdl_fv_rrx``, run by
        ``make formal-deep-sim`` (below)
 
@@ -2079,10 +2093,11 @@ with ``EXTENDED`` set at both sizes into a testbench of its own
 stimulus of ``formal-sim`` is kept, with no lost words, and adds a control word in one
 cycle of ten (one in eight of them with a random CRC-8), a broadcast request in one of six,
 ``bc_exit`` in one of three and a fall of ``link_up`` about every 800 cycles, up again
-after about 20. A run fails unless each size saw at least 50 of each case: ACK, NACK and
-FULL passed on, an ACK sent while a FULL was owed, the CRC-8 NACK time, a broadcast
-delivered, a data frame with a nested broadcast accepted, a cut END, a quiet fall and a
-delivered word. Seeds 1, 2 and 3 pass. Each checked more than 8,000 ACKs, 4,000 NACKs and
+after about 20. ``hold_request`` is set in one cycle of two. A run fails unless each size
+saw at least 50 of each case: ACK, NACK and FULL passed on, an ACK sent while a FULL was
+owed, the CRC-8 NACK time, a broadcast delivered, a data frame with a nested broadcast
+accepted, a cut END, a quiet fall, the END of a held frame, such an END that found no
+episode and the other polarity, and a delivered word. Seeds 1, 2 and 3 pass. Each checked more than 8,000 ACKs, 4,000 NACKs and
 FULLs, 1,800 CRC-8 NACK times, 8,000 broadcasts, 2,600 data frames with a nested broadcast,
 130 cut ENDs and 55 quiet falls at each size. The build and the three runs took 30 to 34 s
 on one core. On a copy of ``rtl/`` where a fall of ``link_up`` closes no frame, seed 1

@@ -43,6 +43,7 @@ module sdl_rrx_seq
     seq_t [1:0] acked;  // number last acknowledged per space
     logic [1:0] forced;  // FULL seen, ACK the space even with nothing new
     logic nack;
+    logic [1:0] stale;  // polarities that mark the open outer frame as stale
   } state_t;
 
   localparam state_t STATE_INIT = '{
@@ -52,7 +53,8 @@ module sdl_rrx_seq
       exit_b: SEQ_LAST_INIT,
       acked: {SEQ_LAST_INIT, SEQ_LAST_INIT},
       forced: 2'b00,
-      nack: 1'b0
+      nack: 1'b0,
+      stale: 2'b00
   };
 
   localparam sdl_ack_req_t ACK_REQ_INIT = '{
@@ -68,6 +70,7 @@ module sdl_rrx_seq
     END_CRC_ERR,
     END_REPEAT,   // old polarity during an episode
     END_POL_ERR,  // old polarity with no episode
+    END_STALE,    // outer frame started before the far end turned
     END_CURRENT
   } end_verdict_e;
 
@@ -124,6 +127,7 @@ module sdl_rrx_seq
   // BEAT IN WORD ORDER
   always_comb begin
     sdl_rrx_end_t    frame_end;
+    end_verdict_e    verdict;
     // Only some fields of each parameter struct are read here.
     // verilator lint_off UNUSEDSIGNAL
     sdl_sdf_param_t  start;
@@ -165,6 +169,9 @@ module sdl_rrx_seq
       code_errors  = code_errors + count_t'(act[j].err_code);
       frame_errors = frame_errors + count_t'(act[j].err_frame);
       crc_errors   = crc_errors + count_t'(act[j].err_crc8);
+      if (act[j].out_open) begin
+        state_d.stale = '0;
+      end
 
       // ENDs of both spaces, at most one per word
       for (int s = 0; s < 2; s++) begin
@@ -173,13 +180,26 @@ module sdl_rrx_seq
         sfct = sdl_sfct_param_t'(frame_end.param);
         sif = sdl_sif_param_t'(frame_end.param);
         // The polarity bit sits at the same place in every start word parameter field.
-        unique case (end_verdict(
-            frame_end.valid && !frame_end.bad,
-            frame_end.crc_ok,
-            start.pol,
-            state_d.pol,
-            state_d.episode
-        ))
+        verdict = end_verdict(
+          frame_end.valid && !frame_end.bad,
+          frame_end.crc_ok,
+          start.pol,
+          state_d.pol,
+          state_d.episode
+        );
+
+        // A broadcast nested in a data or FCT frame can end the episode while that frame is
+        // open. The frame is then dropped at its END if it carries a polarity from before the
+        // end, because it was started before the far end turned and is sent again.
+        if (s == SPACE_D && state_d.stale[start.pol]
+            && (verdict == END_POL_ERR || verdict == END_CURRENT)) begin
+          verdict = END_STALE;
+        end
+        if (s == SPACE_D && frame_end.valid) begin
+          state_d.stale = '0;
+        end
+
+        unique case (verdict)
           END_CRC_ERR: begin
             crc_errors = crc_errors + 1'b1;
             end_err = 1'b1;
@@ -192,6 +212,9 @@ module sdl_rrx_seq
             end_err = 1'b1;
           end
           END_CURRENT: begin
+            if (s == SPACE_B && state_d.episode) begin
+              state_d.stale[!state_d.pol] = 1'b1;
+            end
             episode_end = episode_end || state_d.episode;
             state_d.episode = 1'b0;
             if (frame_end.kind == FRAME_IDLE) begin
@@ -323,6 +346,11 @@ module sdl_rrx_seq
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q.episode && !episode_end |-> !accepted)
   else $error("sdl_rrx_seq: frame accepted during an episode");
+
+  a_stale_on_episode_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_d.stale & ~state_q.stale) != '0 |-> episode_end)
+  else $error("sdl_rrx_seq: stale polarity without an episode ending");
 
   a_ack_d_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) ack_sent.ack_d |-> ack_req.d_pending)

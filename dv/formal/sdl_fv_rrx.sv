@@ -34,6 +34,7 @@ module sdl_fv_rrx
     input logic       bad_crc,             // an END arrives with a wrong CRC
     input logic       link_restart,
     input logic       rewind_request,      // resend from the oldest frame held, as at a mask change
+    input logic       hold_request,        // the open D frame stays open across a NACK
     input logic       ack_send_request,
     input logic       nack_send_request,
     input logic       ack_deliver,
@@ -89,6 +90,8 @@ module sdl_fv_rrx
   logic   [ 1:0] s_position_q;
   logic          s_idle_open_q;
   logic          s_align_due_q;
+  logic          s_held_q;  // open across a NACK, the resend follows its END
+  logic          s_frame_pol_q;  // polarity of the open D frame
   logic   [15:0] s_crc_q;
   index_t        b_base_q;  // oldest broadcast not acknowledged
   index_t        b_next_q;
@@ -208,6 +211,11 @@ module sdl_fv_rrx
   assign bc_room = !s_idle_open_q;
 
   assign control_now = EXTENDED && control_request;
+
+  // An FCT frame is never aborted, so it can stay open across a NACK and hold broadcasts of
+  // the new polarity. A data frame may be held the same way, which the receiver allows.
+  logic frame_holds;
+  assign frame_holds = EXTENDED && hold_request && s_in_frame_q && !b_open_q;
   assign sent = send_request && send_kind != SEND_NONE && !control_now && !nack_flips
       && !rewind_request && !dll_reset;
 
@@ -408,6 +416,8 @@ module sdl_fv_rrx
       s_position_q <= '0;
       s_idle_open_q <= 1'b0;
       s_align_due_q <= 1'b0;
+      s_held_q <= 1'b0;
+      s_frame_pol_q <= 1'b0;
       s_crc_q <= '0;
     end else if (dll_reset) begin
       s_pol_q <= 1'b0;
@@ -417,19 +427,26 @@ module sdl_fv_rrx
       s_in_frame_q <= 1'b0;
       s_idle_open_q <= 1'b0;
       s_align_due_q <= 1'b0;
+      s_held_q <= 1'b0;
     end else if (nack_flips) begin
       s_base_q <= base_next;
-      s_pol_q <= nack_flight_pol_q;
-      s_cursor_q <= base_next;
-      s_in_frame_q <= 1'b0;
-      s_idle_open_q <= 1'b0;
-      s_align_due_q <= 1'b1;
+      s_pol_q  <= nack_flight_pol_q;
+      if (frame_holds) begin
+        s_held_q <= 1'b1;
+      end else begin
+        s_cursor_q <= base_next;
+        s_in_frame_q <= 1'b0;
+        s_idle_open_q <= 1'b0;
+        s_align_due_q <= 1'b1;
+        s_held_q <= 1'b0;
+      end
     end else if (rewind_request) begin
       s_base_q <= base_next;
       s_cursor_q <= base_next;
       s_in_frame_q <= 1'b0;
       s_idle_open_q <= 1'b0;
       s_align_due_q <= 1'b1;
+      s_held_q <= 1'b0;
     end else begin
       s_base_q <= base_next;
       // frames released meanwhile are skipped once the frame on its way has ended
@@ -441,6 +458,7 @@ module sdl_fv_rrx
           SEND_ALIGN: s_align_due_q <= 1'b0;
           SEND_START: begin
             s_in_frame_q <= 1'b1;
+            s_frame_pol_q <= s_pol_q;
             s_position_q <= '0;
             s_crc_q <= crc16_bits16(CRC16_INIT, start_param);
             if (send_new) begin
@@ -456,6 +474,11 @@ module sdl_fv_rrx
             if (s_in_frame_q) begin
               s_in_frame_q <= 1'b0;
               s_cursor_q   <= s_cursor_q + index_t'(1);
+            end
+            if (s_held_q) begin
+              s_held_q <= 1'b0;
+              s_cursor_q <= base_next;
+              s_align_due_q <= 1'b1;
             end
           end
           SEND_IDLE: begin
@@ -817,6 +840,37 @@ module sdl_fv_rrx
     end
   end
 
+  // HELD FRAME
+  // A clean END of a frame held across a NACK counts no error and starts no episode. The
+  // frame may hold a broadcast of the new polarity that ended the episode before its END.
+  logic held_end;
+  logic held_end_q1;
+  logic held_end_q2;
+  logic held_pol_q1;  // polarity of the held frame at its END
+  logic held_old_q2;  // the END found no episode and the other polarity
+  logic held_ok;
+
+  assign held_end = end_on_line && send_kind == SEND_END && s_held_q && !bad_crc
+      && u_rrx.u_ident.outer_q != FRAME_NONE && !u_rrx.u_ident.bc_open_q && !link_restart
+      && !link_fall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_end_q1 <= 1'b0;
+      held_end_q2 <= 1'b0;
+      held_pol_q1 <= 1'b0;
+      held_old_q2 <= 1'b0;
+    end else begin
+      held_end_q1 <= held_end;
+      held_end_q2 <= held_end_q1 && !dll_reset && !link_restart;
+      held_pol_q1 <= s_frame_pol_q;
+      held_old_q2 <= !episode_now && u_rrx.u_seq.state_q.pol != held_pol_q1;
+    end
+  end
+
+  assign held_ok = ev.ev_seq_err == '0 && ev.ev_episode == '0 && ev.ev_frame_err == '0
+      && ev.ev_crc_err == '0;
+
 `ifdef FORMAL
   // PROPERTIES FOR THE PROOF
   logic started_q = 1'b0;
@@ -846,6 +900,7 @@ module sdl_fv_rrx
         p_b_ack : assert (b_ack_ok);
         p_cut_end : assert (!cut_end_q2 || cut_ok);
         p_fall_quiet : assert (!fall_quiet_q2 || fall_quiet_ok);
+        p_held_end : assert (!held_end_q2 || held_ok);
       end
     end
   end
@@ -873,6 +928,7 @@ module sdl_fv_rrx
       c_b_ack_after_exit : cover (rst_n && ack_sent.ack_b && b_exits_q != '0);
       c_cut_end : cover (rst_n && cut_end_q2);
       c_fall_quiet : cover (rst_n && fall_quiet_q2);
+      c_held_old_end : cover (rst_n && held_end_q2 && held_old_q2);
       c_delivery_after_fall : cover (rst_n && rxd_valid[0] && fall_seen_q);
     end
   end else if (WRAP_COVERS) begin : g_wrap_covers
@@ -927,6 +983,9 @@ module sdl_fv_rrx
 
     a_fall_quiet :
     assert property (@(posedge clk) disable iff (!rst_n) fall_quiet_q2 |-> fall_quiet_ok);
+
+    a_held_end :
+    assert property (@(posedge clk) disable iff (!rst_n) held_end_q2 |-> held_ok);
   end
 `endif
 

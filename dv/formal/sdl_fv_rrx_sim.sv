@@ -29,6 +29,8 @@ module sdl_fv_rrx_sim;
     COUNT_BROADCAST_NESTED,
     COUNT_CUT_END,
     COUNT_FALL_QUIET,
+    COUNT_HELD_END,
+    COUNT_HELD_OLD_END,
     COUNT_WORDS,
     COUNT_KINDS
   } count_e;
@@ -44,6 +46,7 @@ module sdl_fv_rrx_sim;
     logic       bad_crc = 1'b0;
     logic       link_restart = 1'b0;
     logic       rewind = 1'b0;
+    logic       hold = 1'b0;
     logic       ack_send = 1'b0;
     logic       nack_send = 1'b0;
     logic       ack_deliver = 1'b0;
@@ -79,6 +82,7 @@ module sdl_fv_rrx_sim;
         .bad_crc           (bad_crc),
         .link_restart      (link_restart),
         .rewind_request    (rewind),
+        .hold_request      (hold),
         .ack_send_request  (ack_send),
         .nack_send_request (nack_send),
         .ack_deliver       (ack_deliver),
@@ -112,6 +116,7 @@ module sdl_fv_rrx_sim;
       bad_crc <= chance(100);
       link_restart <= chance(5000);
       rewind <= chance(500);
+      hold <= chance(2);
       ack_send <= chance(8);
       nack_send <= chance(4);
       ack_deliver <= chance(3);
@@ -148,6 +153,9 @@ module sdl_fv_rrx_sim;
             + 32'(u_rrx.nested_bc_end_q2 && u_rrx.ev.ev_frame_ok != '0);
         counts[r][COUNT_CUT_END] <= counts[r][COUNT_CUT_END] + 32'(u_rrx.cut_end_q2);
         counts[r][COUNT_FALL_QUIET] <= counts[r][COUNT_FALL_QUIET] + 32'(u_rrx.fall_quiet_q2);
+        counts[r][COUNT_HELD_END] <= counts[r][COUNT_HELD_END] + 32'(u_rrx.held_end_q2);
+        counts[r][COUNT_HELD_OLD_END] <= counts[r][COUNT_HELD_OLD_END]
+            + 32'(u_rrx.held_end_q2 && u_rrx.held_old_q2);
         counts[r][COUNT_WORDS] <= counts[r][COUNT_WORDS] + 32'(u_rrx.rxd_valid[0]);
       end
     end
@@ -193,6 +201,9 @@ module sdl_fv_rrx_sim;
           counts[r][COUNT_WORDS]);
       $display("receive with link_up at %0d-bit numbers: cut ENDs %0d, quiet falls %0d",
                SEQ_BITS[r], counts[r][COUNT_CUT_END], counts[r][COUNT_FALL_QUIET]);
+      $display(
+          "receive with frames held across a NACK at %0d-bit numbers: ENDs %0d, of the other polarity after the episode %0d",
+          SEQ_BITS[r], counts[r][COUNT_HELD_END], counts[r][COUNT_HELD_OLD_END]);
       for (int c = 0; c < COUNT_KINDS; c++) begin
         if (counts[r][c] < 50) begin
           enough = 1'b0;
