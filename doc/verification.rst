@@ -1885,10 +1885,11 @@ twins 6 minutes 59 seconds. That is 368 s of proofs. On two cores ``make formal`
 20 minutes 39 seconds: 811 s for ``retry_wrap_prove``, 196 s for ``retry_deep``, 200 s for
 ``rrx_ext``, 22 s for ``rrx_ext_cover`` and 10 s for ``retry_deep_cover``. That run came
 before ``make formal-deep-sim`` was added to the target and before the harness nested
-broadcasts in FCT frames and proved ``p_b_ack``. On the present harness ``rrx_ext`` took
-164 s and ``rrx_ext_cover`` 18 s, each alone on one core. In ``rrx_ext`` each cycle of
-depth takes about twice the one before (steps 15 to 17 took 25, 38 and 65 s), so 20 cycles
-would take about 10 minutes.
+broadcasts in FCT frames and proved ``p_b_ack``. On the present harness, with frames held
+across a NACK and ``p_held_end``, ``rrx_ext`` took 289 s and ``rrx_ext_cover`` 9 s, one
+after the other on one core, and ``make formal-deep-sim`` 21 s. In ``rrx_ext`` each cycle
+of depth takes up to twice the one before (steps 15 to 17 took 47, 64 and 142 s), so 20
+cycles would take about 20 minutes.
 
 Receive control words, broadcasts and link_up
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1977,9 +1978,9 @@ nested control word accepted and a delivery after a fall of ``link_up`` (step 7)
 broadcast delivered (step 8), an FCT with a nested broadcast delivered (step 9), a data
 frame with a nested broadcast accepted and an ACK of space B sent after a broadcast left
 the FIFO (step 10), a broadcast released by an ACK of space B (step 11) and a broadcast
-delivered after the sender has taken a NACK and resent (step 13). ``c_held_old_end`` is
-the END of a held frame that finds no episode under way and the other polarity, which
-is the case of the stale frame rule.
+delivered after the sender has taken a NACK and resent (step 13). ``c_held_old_end``, the
+END of a held frame that finds no episode under way and the other polarity, is reached
+at step 12. That is the case of the stale frame rule.
 
 Harness rules
 ~~~~~~~~~~~~~
@@ -2099,7 +2100,9 @@ owed, the CRC-8 NACK time, a broadcast delivered, a data frame with a nested bro
 accepted, a cut END, a quiet fall, the END of a held frame, such an END that found no
 episode and the other polarity, and a delivered word. Seeds 1, 2 and 3 pass. Each checked more than 8,000 ACKs, 4,000 NACKs and
 FULLs, 1,800 CRC-8 NACK times, 8,000 broadcasts, 2,600 data frames with a nested broadcast,
-130 cut ENDs and 55 quiet falls at each size. The build and the three runs took 30 to 34 s
+130 cut ENDs and 55 quiet falls at each size. With held frames, the three seeds checked 333
+to 439 ENDs of held frames at each size, 73 to 100 of them with no episode under way and
+the other polarity. The build and the three runs took 30 to 34 s
 on one core. On a copy of ``rtl/`` where a fall of ``link_up`` closes no frame, seed 1
 stops on ``a_cut_end`` after about 1,100 cycles.
 
@@ -2200,6 +2203,11 @@ which ``make formal`` also counts as a failure.
    * - ``rrx_ext``
      - ``sdl_rrx_ident``: a fall of ``link_up`` counts as a ``link_restart``
      - fails ``p_fall_quiet`` at step 5
+   * - ``rrx_ext``
+     - ``sdl_rrx_seq`` without the stale frame rule of :doc:`specification` ("Frames"),
+       as it was before that rule
+     - fails ``p_held_end`` at step 12 (12 s on one core). The simulation twin stops on
+       ``a_held_end`` of the 2-bit instance after about 2,400 cycles with seed 1
    * - ``rrx_ext_cover``
      - ``sdl_rrx_frame``: the words of a nested broadcast enter the CRC-16 of the frame
        around it
