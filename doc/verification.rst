@@ -1189,6 +1189,17 @@ watchdog of 400,000 cycles and waits up to 30,000 cycles for each fault to find 
        character and K27.7 in character 3
      - one episode and one framing error at B per word (:doc:`rrx`), traffic delivered
        intact
+   * - ``nest_fct_retry``
+     - B's receiver takes a word script in place of A's stream: an error word just before
+       an FCT frame, the FCT held open with IDLE and ACK words until B's NACK is out and
+       the channel delay has passed, a broadcast of the new polarity nested in it, the
+       FCT's END, the abort ALIGN and the resend, then a data frame and an idle frame
+     - one episode and no sequence error at B, every frame delivered once and in order
+       (listed in ``known_fail.list``)
+   * - ``nest_data_retry``
+     - as ``nest_fct_retry`` with a data frame of the old polarity open when the
+       broadcast arrives, ended by the abort ALIGN and sent again whole
+     - as ``nest_fct_retry``
 
 Every case prints the retry timing it saw, and ``+TRACE`` prints each word entering a
 channel and every event of the two units.

@@ -555,6 +555,8 @@
       "link_restart": case_link_restart();
       "bc_nest_rx": case_bc_nest_rx();
       "unknown_cw": case_unknown_cw();
+      "nest_fct_retry": case_nest_fct_retry();
+      "nest_data_retry": case_nest_data_retry();
       default: found = 1'b0;
     endcase
   endtask

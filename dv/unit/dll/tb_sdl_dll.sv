@@ -96,6 +96,13 @@ module tb_sdl_dll;
   sdl_rtx_ev_t rtx_ev_b;
   sdl_rrx_ev_t rrx_ev_b;
 
+  // SCRIPTED FAR END
+  // While script_on is set, end B's receiver takes script words in place of channel A to B.
+  logic script_on = 1'b0;
+  sdl_word_t [DP-1:0] script_words = '0;
+  logic [DP-1:0] script_valid = '0;
+  logic [DP-1:0] script_err = '0;
+
   tb_dll_end #(
       .CFG(CFG),
       .END_ID(0)
@@ -149,9 +156,9 @@ module tb_sdl_dll;
       .tx_words(tx_words_b),
       .tx_valid(tx_valid_b),
       .tx_ready(tx_ready_b),
-      .rx_words(rx_words_b),
-      .rx_valid(rx_valid_b),
-      .rx_err(rx_err_b),
+      .rx_words(script_on ? script_words : rx_words_b),
+      .rx_valid(script_on ? script_valid : rx_valid_b),
+      .rx_err(script_on ? script_err : rx_err_b),
       .written(written_b),
       .committed(committed_b),
       .frames_open(frames_open_b),
@@ -278,10 +285,10 @@ module tb_sdl_dll;
       .near_fct_req(fct_req_a),
       .near_fct_take(fct_take_a),
       .rxd_words(rxd_words_b),
-      .rxd_valid(rxd_valid_b),
+      .rxd_valid(script_on ? '0 : rxd_valid_b),
       .rxd_vc(rxd_vc_b),
-      .bc_rx(bc_rx_b),
-      .fct_rx(fct_rx_b),
+      .bc_rx(script_on ? sdl_bc_req_t'('0) : bc_rx_b),
+      .fct_rx(script_on ? sdl_fct_t'('0) : fct_rx_b),
       .delivered(delivered_ab),
       .bc_delivered(bc_delivered_ab),
       .bc_taken(bc_taken_ab),
@@ -857,6 +864,7 @@ module tb_sdl_dll;
   endtask
 
   `include "tb_dll_cases.svh"
+  `include "tb_dll_script_cases.svh"
 
   // RUN
   task automatic run_one(input string name, input int unsigned case_seed);
