@@ -1200,6 +1200,10 @@ watchdog of 400,000 cycles and waits up to 30,000 cycles for each fault to find 
      - as ``nest_fct_retry`` with a data frame of the old polarity open when the
        broadcast arrives, ended by the abort ALIGN and sent again whole
      - as ``nest_fct_retry``
+   * - ``nest_data_end_retry``
+     - as ``nest_data_retry``, with one more payload word after the broadcast and the data
+       frame closed by END before the abort ALIGN
+     - as ``nest_fct_retry`` (listed in ``known_fail.list``)
 
 Every case prints the retry timing it saw, and ``+TRACE`` prints each word entering a
 channel and every event of the two units.

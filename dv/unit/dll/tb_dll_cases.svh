@@ -557,6 +557,7 @@
       "unknown_cw": case_unknown_cw();
       "nest_fct_retry": case_nest_fct_retry();
       "nest_data_retry": case_nest_data_retry();
+      "nest_data_end_retry": case_nest_data_end_retry();
       default: found = 1'b0;
     endcase
   endtask

@@ -407,3 +407,41 @@
     bcs.push_back(script_bc_item(1));
     script_check("new broadcast nested in an old data frame", 5, words, bcs, fcts);
   endtask
+
+  // OLD DATA FRAME CLOSED AFTER THE NEW BROADCAST
+  // As nest_data_retry, but the far end keeps the data frame open across the NACK, sends one
+  // more payload word after the broadcast and closes the frame with END before the abort
+  // ALIGN. The stale polarity rule of the specification (Frames) drops that END without an
+  // error, and the frame comes again whole in the resend.
+  task automatic case_nest_data_end_retry();
+    logic [VC_W+WORD_W-1:0] words[$];
+    logic [15:0] crc;
+    sdl_bc_req_t bcs[$];
+    sdl_fct_t fcts[$];
+    int unsigned vc;
+    int unsigned first;
+    vc = (NV > 1) ? 1 : 0;
+    first = (vc == 0) ? 3 : 0;
+    script_start_case();
+
+    script_data_frame(0, 1'b0, 0, 0, 3);
+    script_bc_frame(0, 1'b0);
+    script_push(script_cw(CW_CHAR_IDLE, 16'h0), 1'b1);
+    crc = script_start(CW_CHAR_SDF, sdf_param(1, 1'b0, vc));
+    crc = script_data_words(crc, vc, first, 2);
+    script_wait_nack();
+    script_bc_frame(1, 1'b1);
+    crc = script_data_words(crc, vc, first + 2, 1);
+    script_end(crc);
+    script_align_abort();
+    script_data_frame(1, 1'b1, vc, first, 3);
+    script_data_frame(2, 1'b1, 0, first + 3, 4);
+    script_idle_frame(2, 1'b1, 1);
+
+    script_expect_words(words, 0, 0, 3);
+    script_expect_words(words, vc, first, 3);
+    script_expect_words(words, 0, first + 3, 4);
+    bcs.push_back(script_bc_item(0));
+    bcs.push_back(script_bc_item(1));
+    script_check("old data frame closed after a new broadcast", 5, words, bcs, fcts);
+  endtask
