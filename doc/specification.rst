@@ -248,8 +248,9 @@ the next.
 
 FCT frames are never aborted, so a far end can keep an FCT frame of the old polarity open
 across our NACK and nest a broadcast of the new polarity in it. That broadcast ends the
-retry episode while the FCT frame is still open, and the same holds for a data frame that
-the far end keeps open. The receiver therefore keeps a set of stale polarities for the open
+retry episode while the FCT frame is still open. A far end aborts its data frame at our
+NACK, but the rule below also covers a data frame of the old polarity that is still open
+when such a broadcast arrives. The receiver therefore keeps a set of stale polarities for the open
 data or FCT frame:
 
 - when a broadcast ends a retry episode, the polarity that was current before that episode

@@ -557,6 +557,9 @@
       "unknown_cw": case_unknown_cw();
       "rollback_take": case_rollback_take();
       "nack_mask_change": case_nack_mask_change();
+      "nest_fct_retry": case_nest_fct_retry();
+      "nest_data_retry": case_nest_data_retry();
+      "nest_data_end_retry": case_nest_data_end_retry();
       default: found = 1'b0;
     endcase
   endtask
