@@ -97,6 +97,40 @@ $(addprefix synth-sdc-check-,$(SYN_BUILDS)): synth-sdc-check-%:
 	    $(SYN_DIR)/$*-sdc/$$block.txt; \
 	done
 
+# UNIT PORT BUDGETS
+# Every unit instance of the large build is timed alone from the netlist of synth-units-large
+# (syn/unit_paths.tcl), and syn/unit_budgets.py writes the budget table of syn/constraint.sdc
+# from those reports and the connections of sdl_codec. It prints every connection with its
+# measured arrival and required time and the budget it gets.
+BUDGET_DIR = $(SYN_DIR)/large-budgets
+BUDGET_NETLIST = $(SYN_DIR)/large-units/results/asap7/sdl_codec_large/base/1_2_yosys.v
+STA ?= sta
+BUDGET_SDC ?= syn/constraint.sdc
+
+.PHONY: synth-unit-budgets
+
+synth-unit-budgets:
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
+	@test -f $(BUDGET_NETLIST) || (echo "synth-unit-budgets: run make synth-units-large first"; exit 1)
+	@mkdir -p $(BUDGET_DIR)
+	rm -f $(BUDGET_DIR)/*.paths $(BUDGET_DIR)/summary.txt
+	cd $(SYN_DIR)/large-units && MAKEFLAGS= $(MAKE) -s -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SDL_BUILD=large WORK_HOME=$(SYN_DIR)/large-units \
+	  print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(BUDGET_DIR)/libs.txt
+	grep -o '^module \\sdl_\(lane\|mlane\|rtx\|rrx\|mac\|vcb\|mgmt\)\$$[^ ]*' $(BUDGET_NETLIST) \
+	  | sed 's/^module \\//' > $(BUDGET_DIR)/modules.txt
+	@index=0; while IFS= read -r module; do \
+	  index=$$((index + 1)); \
+	  SDL_NETLIST=$(BUDGET_NETLIST) SDL_MODULE="$$module" SDL_OUT=$(BUDGET_DIR)/$$index.paths \
+	  SDL_LIBS="$$(cat $(BUDGET_DIR)/libs.txt)" \
+	  $(STA) -no_splash -exit syn/unit_paths.tcl > $(BUDGET_DIR)/$$index.log 2>&1 \
+	  && test -f $(BUDGET_DIR)/$$index.paths \
+	  || { grep -h "Error" $(BUDGET_DIR)/$$index.log; echo "synth-unit-budgets: $$module failed"; exit 1; }; \
+	done < $(BUDGET_DIR)/modules.txt
+	python3 syn/unit_budgets.py --codec rtl/sdl_codec.sv --sdc $(BUDGET_SDC) \
+	  --summary $(BUDGET_DIR)/summary.txt $(BUDGET_DIR)/*.paths
+	@cat $(BUDGET_DIR)/summary.txt
+
 # LAYOUT
 # The stock flow takes PNR_BLOCK alone from the same configuration and SDC, through routing
 # and extraction. syn/pnr_report.tcl times the routed block at both corners, and the target
