@@ -76,9 +76,10 @@ def main():
     parser.add_argument("--period", type=float, default=3200.0)
     parser.add_argument("--external", type=float, default=640.0)
     parser.add_argument("--wire", type=float, default=0.0)
+    parser.add_argument("--floor", type=float, default=100.0)
     parser.add_argument("reports", nargs="+")
     args = parser.parse_args()
-    period, external, wire = args.period, args.external, args.wire
+    period, external, wire, floor = args.period, args.external, args.wire, args.floor
 
     ports, reg, path, capture = read_reports(args.reports)
     joins, codec_signals = read_codec(args.codec)
@@ -107,8 +108,10 @@ def main():
 
     # ARRIVAL AND REQUIRED TIMES
     # Longest paths over the port buses, from registers and codec inputs to registers and
-    # codec outputs, with every delay inside a unit scaled by 1 + margin. A bus that nothing
-    # reaches starts at 0, and one that reaches nothing ends at the period.
+    # codec outputs. Each segment inside a unit (from a register or an input to an output or
+    # a register) is stretched to its delay times 1 + margin plus the floor. A bus that
+    # nothing reaches starts at 0, and one that reaches nothing ends at the period. A settled
+    # connection keeps its arrival time whatever the segments around it need.
     inputs = [end for end in ports if ports[end] == "input"]
     outputs = [end for end in ports if ports[end] == "output"]
     into = {end: [] for end in outputs}
@@ -117,81 +120,121 @@ def main():
         into[(unit, target)].append(((unit, source), delay))
         out_of[(unit, source)].append(((unit, target), delay))
 
-    def times(margin):
-        scale = 1.0 + margin
+    def times(margin, settled, pad=floor):
+        def stretch(delay):
+            return delay * (1.0 + margin) + pad
+
         arrival = {end: external for end in inputs if end not in driver_of}
         required = {end: period - external for end in outputs if end not in receivers_of}
+        own_arrival, own_required = {}, {}
         for _ in range(len(ports) + 2):
             changed = False
             for end in outputs:
-                value = reg.get(end, 0.0) * scale
+                value = stretch(reg[end]) if end in reg else 0.0
                 for source, delay in into[end]:
                     if source in arrival:
-                        value = max(value, arrival[source] + delay * scale)
+                        value = max(value, arrival[source] + stretch(delay))
+                own_arrival[end] = value
+                value = settled.get(end, value)
                 if arrival.get(end) != value:
                     arrival[end], changed = value, True
             for end, driver in driver_of.items():
                 if driver in arrival and arrival.get(end) != arrival[driver] + wire:
                     arrival[end], changed = arrival[driver] + wire, True
             for end in inputs:
-                value = period - capture[end] * scale if end in capture else period
+                value = period - stretch(capture[end]) if end in capture else period
                 for target, delay in out_of[end]:
                     if target in required:
-                        value = min(value, required[target] - delay * scale)
+                        value = min(value, required[target] - stretch(delay))
+                own_required[end] = value
+                if driver_of.get(end) in settled:
+                    value = settled[driver_of[end]] + wire
                 if required.get(end) != value:
                     required[end], changed = value, True
             for driver, (signal, receivers) in receivers_of.items():
-                if all(end in required for end in receivers):
+                if driver in settled:
+                    value = settled[driver]
+                elif all(end in required for end in receivers):
                     value = min(required[end] for end in receivers) - wire
-                    if required.get(driver) != value:
-                        required[driver], changed = value, True
+                else:
+                    continue
+                if required.get(driver) != value:
+                    required[driver], changed = value, True
             if not changed:
-                return arrival, required
-        fail("the port buses form a loop")
+                break
+        else:
+            fail("the port buses form a loop")
 
-    def closes(margin):
-        arrival, required = times(margin)
-        return all(required[end] >= arrival[end] for end in receivers_of)
+        slack = {}
+        for driver, (signal, receivers) in receivers_of.items():
+            late = min(own_required[end] for end in receivers) - wire
+            if driver in settled:
+                slack[driver] = min(settled[driver] - own_arrival[driver], late - settled[driver])
+            else:
+                slack[driver] = late - own_arrival[driver]
+        return arrival, required, slack
 
-    # MARGIN
-    # The largest margin at which every connection still closes, so that each unit keeps the
-    # same fraction of its own delay on the worst path through it.
-    low, high = 0.0, 1.0
-    if not closes(low):
-        fail("a connection has negative slack with no margin")
-    while closes(high):
-        high *= 2
-    while high - low > 1e-4:
-        middle = (low + high) / 2
-        low, high = (middle, high) if closes(middle) else (low, middle)
-    margin = low
-    arrival, required = times(margin)
-    measured, needed = times(0.0)
+    # A segment between two settled ends keeps what it was given, so only open connections
+    # are checked.
+    def closes(margin, settled):
+        slack = times(margin, settled)[2]
+        return all(slack[driver] >= 0.0 for driver in receivers_of if driver not in settled)
 
     # BUDGETS
-    # What is left of each connection's slack at that margin is split in half. The driver must
-    # deliver by the midpoint of its arrival and required times, and every receiver sees that
-    # arrival plus the wire allowance.
+    # The budgets are settled in rounds. Each round raises the margin until the worst open
+    # connection has no slack left and settles it there, so every segment on a critical path
+    # keeps the floor and the same fraction of its own delay. Connections that still have
+    # slack at the largest margin are settled halfway between arrival and required time.
+    largest = 4.0
+    settled, margins = {}, {}
+    margin = 0.0
+    if not closes(margin, settled):
+        fail(f"a connection has negative slack with a floor of {floor:.0f} ps")
+    while len(settled) < len(receivers_of):
+        if closes(largest, settled):
+            arrival, required, slack = times(largest, settled)
+            for driver in receivers_of:
+                if driver not in settled:
+                    settled[driver] = (arrival[driver] + required[driver]) / 2
+                    margins[driver] = largest
+            break
+        low, high = margin, largest
+        while high - low > 1e-4:
+            middle = (low + high) / 2
+            low, high = (middle, high) if closes(middle, settled) else (low, middle)
+        margin = low
+        arrival, required, slack = times(margin, settled)
+        open_slack = {driver: slack[driver] for driver in receivers_of if driver not in settled}
+        worst = min(open_slack.values())
+        for driver, value in open_slack.items():
+            if value <= worst + 1.0:
+                settled[driver] = (arrival[driver] + required[driver]) / 2
+                margins[driver] = margin
+    measured, needed, unused = times(0.0, {}, 0.0)
+
+    # The driver must deliver by its settled arrival time, and every receiver sees that
+    # arrival plus the wire allowance as its input delay.
     budgets = {}
     rows = []
     for driver, (signal, receivers) in sorted(receivers_of.items()):
-        due = round((arrival[driver] + required[driver]) / 2)
+        due = round(settled[driver])
         budgets[driver] = ("output", period - due)
         for end in receivers:
             budgets[end] = ("input", due + wire)
-        rows.append((signal, driver, receivers, measured[driver], needed[driver], due))
+        rows.append((signal, driver, receivers, measured[driver], needed[driver], due,
+                     margins[driver]))
     for end, (kind, delay) in budgets.items():
         if delay < 0 or delay > period:
             fail(f"{end[0]}.{end[1]} has a budget of {delay} ps")
 
     with open(args.summary, "w") as handle:
         handle.write(f"period {period:.0f} external {external:.0f} wire {wire:.0f} "
-                     f"margin {margin:.4f}\n")
-        handle.write("signal driver receivers arrival required slack due\n")
-        for signal, driver, receivers, early, late, due in rows:
+                     f"floor {floor:.0f}\n")
+        handle.write("signal driver receivers arrival required slack due margin\n")
+        for signal, driver, receivers, early, late, due, share in rows:
             names = ",".join(f"{unit}.{port}" for unit, port in receivers)
             handle.write(f"{signal} {driver[0]}.{driver[1]} {names} {early:.1f} {late:.1f} "
-                         f"{late - early:.1f} {due}\n")
+                         f"{late - early:.1f} {due} {share:.3f}\n")
 
     # TABLE
     lines = [TABLE_START,
