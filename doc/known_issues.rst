@@ -188,8 +188,9 @@ Weaknesses found by reasoning or by unit harnesses
   synth-units`` on ``c69338c``), against 55 % with the earlier store. A buffer is still
   4,400 to 5,800 cells beside its RAM.
 - ``sdl_rtx``: a NACK input reaches ``grant_take`` in the same cycle, 1,603 ps inside the
-  unit of the large build, which leaves +317 ps with 20 % port budgets before wires
-  (``make synth-sdc-check`` on ``c69338c``). On older RTL the same input to ``txb_take``
+  unit of the large build, which leaves +368 ps between its unit port budgets before wires
+  (``make synth-unit-budgets`` on the netlist of ``make synth-units-large`` on
+  ``5d3cf74``). On older RTL the same input to ``txb_take``
   was the worst path, at 1,616 ps and +304 ps, and after detailed placement in ``make
   pnr`` that path had +540 ps (1,380 ps inside the unit, slow corner, ideal clocks). The
   routed run of ``sdl_rtx`` on the present RTL ended with +149.3 ps at ``grant_take``, about
@@ -198,11 +199,15 @@ Weaknesses found by reasoning or by unit harnesses
   ``retry_timing`` (``make test-dll``) measured that step at 2 cycles in the large build
   and 2 to 3 in the small build, against the 3 of the retry budget, so the register would
   put the small build over its budget and was not added.
-- The ``link_up`` and ``mask_change`` registers of ``sdl_mlane_link`` reach the credit
-  registers of ``sdl_mac`` through ``sdl_rtx`` (``u_bcast.enable`` to ``grant_take``), at
-  +721 ps and +669 ps in the netlist of ``make synth-units-large`` on ``c69338c``. These paths cross three units, so
-  the port budgets of a unit-by-unit layout do not bound them. The DLL reset path of the
-  same kind is registered in ``sdl_rtx`` (:doc:`implementation`).
+- The path from ``sdl_rtx`` through ``grant_take`` into the held-word registers of
+  ``sdl_mac`` has 381 ps of slack in the netlist of ``make synth-units-large`` on
+  ``5d3cf74``, before placement, and the unit port budgets leave each of the two units
+  only part of it (+225 ps in ``sdl_rtx``, +156 ps in ``sdl_mac``). The ``nack_rx``,
+  ``grant``, ``link_up`` and ``mask_change`` registers reach the same registers through
+  ``sdl_rtx`` across three units. The budgets hold every such path to one period
+  (:doc:`implementation`, Constraints), but no block has been laid out with them yet. In
+  the earlier layout of ``sdl_rtx`` the NACK path to ``grant_take`` ended with 168 ps less
+  slack after routing (+149.3 ps) than in the netlist with the units kept (+317 ps).
 - The frame CRC-16 covers a start word's parameters and payload but not its type character
   (:doc:`specification`, section Frames), so an SBF and an SDF with equal parameter fields
   start the same CRC-16. The ``rrx_ext`` proof found two traces in which a word lost
