@@ -7,6 +7,14 @@ set rx_clk_period 3199.68
 set io_max [expr {0.2 * $clk_period}]
 set io_min 50
 
+# A unit's registers see the clock after its own clock tree, about 210 to 300 ps in sdl_rrx
+# and sdl_rtx after clock tree synthesis, while port delays are taken from the clock at the
+# port. Every arrival budget between two units is moved later by the same allowance, so a
+# register that drives a unit output has its clock tree within its budget, and the
+# receiving unit, whose capture registers are as late, loses nothing. Both sides move by
+# the same amount, so every connection still adds up to one period.
+set unit_clock_allowance 300
+
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # A one-lane netlist has scalar lane ports, so lane ports are found by name and bit order. A
@@ -269,10 +277,10 @@ set_output_delay -min 0 -clock clk $core_outputs
 dict for {name entry} $unit_ports {
   lassign $entry direction delay port
   if {$direction eq "input"} {
-    set_input_delay -max $delay -clock clk $port
+    set_input_delay -max [expr {$delay + $unit_clock_allowance}] -clock clk $port
     set_input_delay -min $io_min -clock clk $port
   } else {
-    set_output_delay -max $delay -clock clk $port
+    set_output_delay -max [expr {$delay - $unit_clock_allowance}] -clock clk $port
     set_output_delay -min [expr {-$io_min}] -clock clk $port
   }
 }
