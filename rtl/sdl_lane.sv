@@ -125,16 +125,26 @@ module sdl_lane
   );
 
   // ELASTIC BUFFER
-  // The read side is reset with either domain, so a receive reset alone restarts both
-  // pointers together. Delivery follows the state of the cycle in which the word is shown.
-  logic eb_rst_n_async;
+  // The receive reset reaches the read side through a synchronizer on clk, so the read side
+  // is cleared and released at clk edges only. An asynchronous clear there would leave the
+  // clk registers that load from it, which rst_n alone resets, with a mix of old and new bits.
+  // Delivery follows the state of the cycle in which the word is shown.
+  logic rx_rst_n_core;
   logic eb_rd_rst_n;
 
-  assign eb_rst_n_async = rst_n && rx_rst_n;
+  sdl_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_rx_rst_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (rx_rst_n),
+      .q    (rx_rst_n_core)
+  );
 
   sdl_reset_sync u_eb_reset_sync (
       .clk       (clk),
-      .rst_n     (eb_rst_n_async),
+      .rst_n     (rx_rst_n_core),
       .rst_n_sync(eb_rd_rst_n)
   );
 
@@ -182,6 +192,12 @@ module sdl_lane
       state, 1
   ) inside {LS_COLD_RESET, LS_CLEAR_LINE, LS_DISABLED, LS_WAIT} |-> !phy_tx_en)
   else $error("sdl_lane: transmitter on in a state that disables it");
+
+  // A receive reset must last until the read side is cleared, or the write side restarts
+  // against a read pointer that is about to jump.
+  a_rx_reset_reaches_read :
+  assert property (@(posedge rx_clk) disable iff (!rst_n) $rose(rx_rst_n) |-> !eb_rd_rst_n)
+  else $error("sdl_lane: receive reset released before the read side was cleared");
 `endif
 `endif
 

@@ -504,6 +504,54 @@ module tb_sdl_lane;
     end
   end
 
+  // READ SIDE RESET
+  // The reset input of the elastic buffer's read side may change only at a clk edge.
+  // Edges are counted here, ahead of the logic that they clock.
+  longint unsigned clk_edges = 0;
+  realtime clk_edge_time = 0.0;
+  longint unsigned read_reset_fall_edge = 0;
+  longint unsigned read_reset_rise_edge = 0;
+  int unsigned read_reset_falls = 0;
+  int unsigned read_reset_rises = 0;
+
+  // first elastic buffer write and first delivery after a receive reset
+  bit watch_restart = 1'b0;
+  longint unsigned restart_write_edge = 0;
+  longint unsigned restart_valid_edge = 0;
+  bit restart_write_seen = 1'b0;
+  bit restart_valid_seen = 1'b0;
+
+  always @(posedge clk) begin
+    clk_edges++;
+    clk_edge_time = $realtime;
+    // The receive clock runs in phase with clk while these are watched, so a write
+    // sampled here is made at this edge, and rx_valid sampled here was set at the last one.
+    if (watch_restart && !restart_write_seen && dut.u_eb.wr_fire) begin
+      restart_write_seen = 1'b1;
+      restart_write_edge = clk_edges;
+    end
+    if (watch_restart && restart_write_seen && !restart_valid_seen && rx_valid) begin
+      restart_valid_seen = 1'b1;
+      restart_valid_edge = clk_edges - 1;
+    end
+  end
+
+  always @(dut.u_eb.rd_rst_n) begin
+    if (rst_n) begin
+      check($realtime == clk_edge_time, $sformatf(
+            "read side reset of the elastic buffer changed to %0b between clk edges",
+            dut.u_eb.rd_rst_n
+            ));
+      if (dut.u_eb.rd_rst_n) begin
+        read_reset_rises++;
+        read_reset_rise_edge = clk_edges;
+      end else begin
+        read_reset_falls++;
+        read_reset_fall_edge = clk_edges;
+      end
+    end
+  end
+
   // HELPERS
   task automatic cycles(int n);
     repeat (n) @(posedge clk);
@@ -1105,6 +1153,109 @@ module tb_sdl_lane;
     armed = 1'b0;
   endtask
 
+  // The receive reset falls between clk edges, at a different phase each time. The read
+  // side must be cleared at the second or third clk edge after the fall and released at the
+  // fourth or fifth after the release. A long reset takes the lane through LossOfSignal and
+  // a new handshake. A short one leaves it Active, and the first word written after the
+  // release must then be delivered within the buffer latency of 3 to 5 clk cycles and be
+  // a word the far end sent, with every later word in order.
+  task automatic t_rx_reset_phases();
+    real phase[6] = '{0.11, 0.29, 0.5, 0.64, 0.83, 0.97};
+    int unsigned hold[6] = '{200, 4, 200, 10, 200, 6};
+    test_name = "receive reset between clk edges";
+    rx_half = CLK_HALF;
+    far_tx.cc_period = 0;
+    far_tx.comma_period = 6;
+    for (int i = 0; i < 6; i++) begin
+      longint unsigned fall_edge;
+      longint unsigned release_edge;
+      int unsigned falls;
+      int unsigned rises;
+      bit long_reset;
+      long_reset = hold[i] > 64;
+      if (stat.state != LS_ACTIVE) begin
+        far_set(R_INIT1);
+        wait_state(LS_ACTIVE, 40000, $sformatf("Active before receive reset %0d", i));
+      end
+      far_tx.fill_count = 1'b1;
+      arm();
+      wait_sync($sformatf("before receive reset %0d", i));
+      rx_words(40);
+      active_exit = LS_COLD_RESET;
+      ev_los_seen = 1'b0;
+      falls = read_reset_falls;
+      rises = read_reset_rises;
+
+      @(posedge clk);
+      #(phase[i] * 2.0 * CLK_HALF);
+      fall_edge = clk_edges;
+      rx_rst_n  = 1'b0;
+      repeat (hold[i]) @(posedge rx_clk);
+      syncing = 1'b1;
+      sync_skipped = 0;
+      restart_write_seen = 1'b0;
+      restart_valid_seen = 1'b0;
+      watch_restart = !long_reset;
+      rx_rst_n <= 1'b1;
+      #1;
+      release_edge = clk_edges;
+      cycles(8);
+
+      check(read_reset_falls == falls + 1 && read_reset_rises == rises + 1, $sformatf(
+            "receive reset %0d: read side reset fell %0d and rose %0d times",
+            i,
+            read_reset_falls - falls,
+            read_reset_rises - rises
+            ));
+      check(read_reset_fall_edge - fall_edge inside {2, 3}, $sformatf(
+            "receive reset %0d: read side cleared %0d clk edges after the fall",
+            i,
+            read_reset_fall_edge - fall_edge
+            ));
+      check(read_reset_rise_edge - release_edge inside {4, 5}, $sformatf(
+            "receive reset %0d: read side released %0d clk edges after the release",
+            i,
+            read_reset_rise_edge - release_edge
+            ));
+
+      if (long_reset) begin
+        check(active_exit == LS_LOSS_OF_SIGNAL, $sformatf(
+              "receive reset %0d: Active left for %s", i, active_exit.name()));
+        check(ev_los_seen, $sformatf("receive reset %0d: ev_los not seen", i));
+        armed = 1'b0;
+        far_set(R_INIT1);
+        wait_state(LS_ACTIVE, 40000, $sformatf("Active again after receive reset %0d", i));
+        far_tx.fill_count = 1'b1;
+        arm();
+      end
+      wait_sync($sformatf("after receive reset %0d", i));
+      if (!long_reset) begin
+        check(stat.state == LS_ACTIVE && active_exit == LS_COLD_RESET, $sformatf(
+              "receive reset %0d of %0d cycles: lane left Active for %s",
+              i,
+              hold[i],
+              active_exit.name()
+              ));
+        check(sync_skipped == 0, $sformatf(
+              "receive reset %0d: %0d words delivered after the release were never sent",
+              i,
+              sync_skipped
+              ));
+        check(restart_write_seen && restart_valid_seen, $sformatf(
+              "receive reset %0d: no word written and delivered after the release", i));
+        check(restart_valid_edge - restart_write_edge inside {[3 : 5]}, $sformatf(
+              "receive reset %0d: first word after the release delivered %0d clk edges after its write",
+              i,
+              restart_valid_edge - restart_write_edge
+              ));
+      end
+      watch_restart = 1'b0;
+      rx_words(100);
+    end
+    armed = 1'b0;
+    far_tx.comma_period = 0;
+  endtask
+
   task automatic t_ppm(int ppm, int n);
     test_name = $sformatf("elastic buffer %0d ppm", ppm);
     rx_half = CLK_HALF * (1.0 - real'(ppm) * 1.0e-6);
@@ -1150,6 +1301,7 @@ module tb_sdl_lane;
     t_timeout();
     t_constant_handshake();
     t_rx_reset();
+    t_rx_reset_phases();
     bring_up("bring-up before elastic buffer");
     t_ppm(100, 60000);
     t_ppm(-100, 60000);
