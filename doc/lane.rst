@@ -270,9 +270,10 @@ the buffer cannot overrun or underrun because of the crossing.
   and no entry was read in the previous cycle, so at most one word leaves every second
   cycle. A CC entry is consumed but not passed on. A cycle with nothing to read, or with
   a CC entry, delivers nothing, which is the CC insertion. CC words are never delivered.
-- The read side is reset when either ``rst_n`` or ``rx_rst_n`` is low, asserted
-  asynchronously and released through ``sdl_reset_sync`` on ``clk``, so a receive reset
-  alone restarts both pointers together.
+- The read side is cleared at once by ``rst_n``. It sees ``rx_rst_n`` only through an
+  ``sdl_sync`` on ``clk`` (``u_rx_rst_sync``) followed by an ``sdl_reset_sync``
+  (``u_eb_reset_sync``), so a receive reset clears and releases it at ``clk`` edges (see
+  `Resets`_).
 - Nothing on ``clk`` waits for ``rx_clk``. If ``rx_clk`` stops, the read side simply finds
   the buffer empty.
 
@@ -517,10 +518,55 @@ Resets
   sends INIT1.
 - ``rx_rst_n`` must be low whenever ``rst_n`` is, because the write side of the buffer is
   reset only by it. ``sdl_codec`` does this.
-- ``rx_rst_n`` alone resets the front end and both sides of the elastic buffer. No words
-  are read, so the state machine sees no signal after 64 cycles and leaves Active for
-  LossOfSignal, or a handshake state for ClearLine. After release the lane initializes
-  again.
+- ``rx_rst_n`` alone clears the front end and the write side of the buffer at once. The
+  read side is cleared at the second ``clk`` edge after the fall, or the third when the
+  first edge meets the fall in the synchronizer's metastability window. Until then it can
+  still deliver words that are in the buffer. It is released at the fourth or fifth
+  ``clk`` edge after ``rx_rst_n`` rises.
+- ``rx_rst_n`` must be held low for at least three ``clk`` cycles, so that the read side
+  is cleared before the write side restarts. The assertion ``a_rx_reset_reaches_read``
+  checks this at every release.
+- No words are read while the read side is in reset. After 64 cycles without a word the
+  state machine sees no signal and leaves Active for LossOfSignal, or a handshake state
+  for ClearLine, and after release the lane initializes again. A shorter reset can leave
+  the state Active. The lane then delivers words again from the first word written after
+  the front end has locked on a comma, and the words received in between are lost.
+
+We clear the read side at ``clk`` edges because the ``clk`` registers that load from it
+are reset by ``rst_n`` alone: the deskew FIFO of ``sdl_mlane``, the run, no-signal and
+bucket counters and far flags of the state machine, and the overflow flag of the
+multi-lane receiver. A clear that fell between edges could leave them with a mix of old
+and new bits. Every other reset that crosses into another domain is safe for these
+reasons:
+
+- ``rst_n`` clears every ``clk`` register of the lane and, in ``sdl_codec``, the receive
+  domain as well, so every register that could load a mixed value is cleared with it and
+  held until the release at a clock edge. The same holds for the core reset of the codec,
+  which clears all of ``sdl_mlane`` and the other units together. The port ready registers,
+  released one edge ahead of the rest of the core, are cleared with it.
+- ``rx_rst_n`` clears the whole receive domain. Its only loads on ``clk`` are the write
+  pointer synchronizer and the buffer storage. The write pointer falls to zero, which is
+  not a Gray step, so the read side can take a mixed pointer from its synchronizer. That
+  value can be loaded into the read registers at the third ``clk`` edge after the fall at
+  the earliest, one edge after the earliest clear, and the read side is cleared at that
+  edge at the latest, before any register downstream samples it. The storage is not
+  written while the write side is in reset.
+- The clear of the read side is launched by a ``clk`` flip-flop in ``u_eb_reset_sync``
+  just after an edge. Static timing checks its release at the read registers (recovery
+  and removal) but not the clear arcs, so the cleared outputs are relied on to settle
+  within that cycle, as they do on a short local net.
+- The read pointer falls to zero when the read side is cleared. Its synchronizer on
+  ``rx_clk`` is then held in reset by ``rx_rst_n``, because the reset lasts at least three
+  ``clk`` cycles. The receiver enable and polarity reach ``rx_clk`` through ``sdl_sync``,
+  which takes any change.
+
+The ``sdl_lane`` unit testbench (``make test-lane``) lets ``rx_rst_n`` fall between
+``clk`` edges at six phases, for 4 to 200 cycles, and checks the clear and release edges
+above on the reset input of the read side, that the lane comes back with the far end's
+words in order, and after a short reset that the first word written is delivered within
+the buffer latency below. A word cannot be delivered in the first cycle after the read
+side leaves reset, because the buffer is empty then and the front end needs a comma to
+lock.
 
 Latency
 -------
@@ -554,7 +600,8 @@ Assertions
 Each file ends with concurrent assertions (immediate ones in the two combinational codec
 files). They check that the buffer never overflows and its fills stay in range, that at
 most one word leaves the buffer every second cycle and no CC word is passed on, that
-words are delivered only in Active, that the state is legal, Active is entered only from
-Connected after three INIT3 words and ClearLine lasts its full count, that the bucket
-adds and leaks as above, that the transmitter switches only between words and sends only
+words are delivered only in Active, that a receive reset lasts until the read side of the
+buffer is cleared, that the state is legal, Active is entered only from Connected after
+three INIT3 words and ClearLine lasts its full count, that the bucket adds and leaks as
+above, that the transmitter switches only between words and sends only
 legal K characters, and that every encoded symbol keeps the running disparity.

@@ -78,18 +78,29 @@ Clocks and resets
 
 Resets are asserted asynchronously and released through ``sdl_reset_sync`` in the clock
 they reset. A lane's receive domain is held in reset while either ``rx_rst_n[l]`` or
-``rst_n`` is low, so both sides of its elastic buffer start together. Every crossing goes
-through a wrapper: ``sdl_sync`` for levels and the elastic buffer for lane words. Nothing
-in the core domain waits on ``rx_clk``, because it can stop at any time.
+``rst_n`` is low. The read side of the lane's elastic buffer is in the core domain.
+``rst_n`` clears it at once, and ``rx_rst_n[l]`` reaches it through ``sdl_sync`` on
+``clk``, so a receive reset clears and releases it at core clock edges, in step with the
+core registers that load from it. Every crossing goes through a wrapper: ``sdl_sync`` for
+levels and the elastic buffer for lane words. Nothing in the core domain waits on
+``rx_clk``, because it can stop at any time.
 
 - Core reset alone: the codec restarts from ColdReset. While it is held, every port
   refuses transfers (``tready``, ``pready`` and broadcast ``ready`` are low). The far end
   sees its lanes fail and then a peer reset when the link comes back (see
   :doc:`mlane`).
-- One lane's receive reset alone: that lane delivers no words, its initialization state
-  machine sees loss of signal and goes to ClearLine, and the link continues on the other
-  lanes, or goes down if it was the last. After release the lane initializes again and
-  rejoins.
+- One lane's receive reset alone: ``rx_rst_n[l]`` must be held low for at least three
+  ``clk`` cycles. The lane's receive domain is cleared at once and the read side of its
+  elastic buffer at the second or third ``clk`` edge after the fall, so words already in
+  the buffer can still be delivered until then. The receive domain leaves reset at the
+  second or third ``rx_clk[l]`` edge after the rise and the read side at the fourth or
+  fifth ``clk`` edge after that. The lane delivers no words in between. A reset that stops its
+  words for the no-signal count of 64 cycles takes its initialization state machine
+  through loss of signal to ClearLine, and the link continues on the other lanes, or goes
+  down if it was the last. After release the lane initializes again and rejoins. A
+  shorter reset can leave the lane Active, and it then delivers words again once its
+  receiver has locked on a comma. The words received in between are lost, like words
+  dropped on the line.
 
 Characters and words
 --------------------
