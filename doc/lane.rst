@@ -553,8 +553,8 @@ reasons:
   written while the write side is in reset.
 - The clear of the read side is launched by a ``clk`` flip-flop in ``u_eb_reset_sync``
   just after an edge. Static timing checks its release at the read registers (recovery
-  and removal) but not the clear arcs, so the cleared outputs are relied on to settle
-  within that cycle, as they do on a short local net.
+  and removal, after placement) but does not time the clear arcs, so the cleared outputs
+  are relied on to settle within that cycle.
 - The read pointer falls to zero when the read side is cleared. Its synchronizer on
   ``rx_clk`` is then held in reset by ``rx_rst_n``, because the reset lasts at least three
   ``clk`` cycles. The receiver enable and polarity reach ``rx_clk`` through ``sdl_sync``,
