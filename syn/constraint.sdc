@@ -361,8 +361,14 @@ if {[llength $eb_storage] > 0} {
 
 # RESETS
 # Resets assert asynchronously and are released by the two flip-flops of an sdl_reset_sync,
-# so the clear and preset pins of those flip-flops are not timed. The path from the first
-# flip-flop to the second and the synchronized reset are timed as usual.
+# so the paths from the reset ports to the clear and preset pins of those flip-flops are not
+# timed. The path from the first flip-flop to the second, a clear driven by a register (the
+# receive reset of the elastic buffer's read side in sdl_lane) and the synchronized reset
+# are timed as usual.
 if {[llength $reset_syncs] > 0} {
-  set_false_path -to [cell_pins $reset_syncs {RESETN SETN}]
+  set reset_ports [get_ports -quiet {rst_n rx_rst_n*}]
+  if {[llength $reset_ports] == 0} {
+    error "constraint.sdc: no reset ports found"
+  }
+  set_false_path -from $reset_ports -to [cell_pins $reset_syncs {RESETN SETN}]
 }
