@@ -58,8 +58,11 @@ Credit is counted in words per VC. It starts at zero and changes as follows.
 - ``dll_reset`` sets every VC's credit and held count to zero. An FCT, take or refund in
   the same cycle, and a refund in the cycle before, are dropped, and so are the releases
   of ``frame_done`` and ``refund`` pulses in the same cycle and the cycle before.
+- An FCT for a VC that the build lacks changes no credit. A large far end announces all
+  eight VCs to a small build.
 
-Credit saturates at 4095 words, which a far end that keeps to its own buffer never reaches.
+Credit saturates at 4095 words, which a far end with at most 4095 words of receive buffer
+per VC never reaches.
 A grant never exceeds its VC's credit, and credit never goes below zero, so no VC is ever
 sent beyond the far end's room.
 
@@ -221,6 +224,12 @@ no VC sends beyond the credit that the far end announced. The ``share`` test run
 frames with every VC at one priority and saturated, and fails when a VC's share of the
 words is more than 2 % of its reservation away from it.
 
+``far_large`` faces the build with a far end of 512 words per VC on all eight VCs. It first
+announces that room with FCTs of random multipliers, half of them for VCs that the build
+may lack, and checks in the cycle after each FCT that the credit of every built VC equals
+the words announced, as the test counts them. Traffic then runs against the cycle model
+with the same far end.
+
 The ``bw_limit`` test checks the rule of :doc:`registers` that a bandwidth credit update
 uses the limits that hold in the cycle after its ``frame_done``. It does not use the cycle
 model. Its expected values are worked out in the testbench from the formula of the
@@ -256,5 +265,6 @@ it can see.
   word no later than its ``frame_done`` or ``refund``.
 - ``sdl_rtx`` reserves a frame's whole length in the data retry buffer at the take, and
   ``retry_free_words`` shows the reservation within two cycles of the take.
-- FCTs never announce more than the far receive buffer. The credit of a VC never exceeds
-  the receive buffer size of the build.
+- FCTs never announce more than the far receive buffer, which can be that of the other
+  build, and never more than the 4095 words that the credit counter holds. FCTs may come
+  for VCs that the build lacks.

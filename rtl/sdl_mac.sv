@@ -386,8 +386,10 @@ module sdl_mac
   else $error("sdl_mac: more than one arbitration winner");
 
   a_fct_vc :
-  assert property (@(posedge clk) disable iff (!rst_n) fct_rx.valid |-> 32'(fct_rx.vc) < NV)
-  else $error("sdl_mac: FCT for a VC that is not built");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fct_rx.valid && 32'(fct_rx.vc) >= NV && !take && !refund_q.valid && !dll_reset
+      |-> credit_next == credit_q)
+  else $error("sdl_mac: FCT for a VC that is not built changed the credit");
 
   a_refund_vc :
   assert property (@(posedge clk) disable iff (!rst_n) refund.valid |-> 32'(refund.vc) < NV)
@@ -398,11 +400,31 @@ module sdl_mac
       refund_q.valid |-> CREDIT_W'(refund_q.words) <= held_q[refund_q.vc])
   else $error("sdl_mac: refund of words that were not granted");
 
-  // The far end never announces more than its own receive buffer.
+  // The far end announces at most 4095 words per VC, which the credit counter holds
+  // without its clamp.
+  logic [NV-1:0] credit_clamped;
+
+  always_comb begin
+    for (int v = 0; v < NV; v++) begin
+      logic [CREDIT_SUM_W-1:0] total;
+      total = CREDIT_SUM_W'(credit_q[v]);
+      if (fct_rx.valid && 32'(fct_rx.vc) == v) begin
+        total = total + (CREDIT_SUM_W'(fct_rx.mult) << FCT_SHIFT);
+      end
+      if (refund_q.valid && 32'(refund_q.vc) == v) begin
+        total = total + CREDIT_SUM_W'(refund_words);
+      end
+      if (take && 32'(grant.vc) == v) begin
+        total = (total > CREDIT_SUM_W'(grant.len)) ? total - CREDIT_SUM_W'(grant.len) : '0;
+      end
+      credit_clamped[v] = total > CREDIT_SUM_W'(CREDIT_MAX);
+    end
+  end
+
   for (genvar v = 0; v < NV; v++) begin : g_credit
     a_credit_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(credit_q[v]) <= CFG.rx_vc_words)
-    else $error("sdl_mac: credit of VC %0d above the far receive buffer", v);
+    assert property (@(posedge clk) disable iff (!rst_n) !credit_clamped[v])
+    else $error("sdl_mac: credit of VC %0d above the 4095 words of its counter", v);
   end
 `endif
 `endif

@@ -12,6 +12,7 @@ module tb_sdl_mac;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned SHARE_FRAMES = 10_000;
   localparam real SHARE_TOLERANCE = 0.02;  // of the reservation
+  localparam int unsigned FAR_LARGE_WORDS = 512;  // receive buffer per VC of a large far end
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -88,6 +89,8 @@ module tb_sdl_mac;
     int unsigned under_time;
     int unsigned ack_delay_max;
     bit measure_share;
+    int unsigned far_words;  // receive buffer per VC of the far end
+    int unsigned far_vcs;  // RX VCs of the far end, FCTs for those we lack are ignored
   } knobs_t;
 
   knobs_t knobs;
@@ -132,6 +135,7 @@ module tb_sdl_mac;
   int unsigned overuse_seen = 0;
   int unsigned underuse_seen = 0;
   int unsigned resets_seen = 0;
+  int unsigned unbuilt_fcts = 0;
 
   mac_model model;
   mac_in_t in;
@@ -344,6 +348,7 @@ module tb_sdl_mac;
         tb_error($sformatf("granted %0d words with the retry buffer full", grant.len));
       end
       takes++;
+
     end
 
     // peer reset: frames in flight are dropped unreported and the far end starts over
@@ -366,8 +371,8 @@ module tb_sdl_mac;
     if (!in.dll_reset && rand_below(100) < knobs.fct_rate) begin
       int unsigned v;
       int unsigned room;
-      v = rand_below(NV);
-      room = CFG.rx_vc_words - far_outstanding[v];
+      v = rand_below(knobs.far_vcs);
+      room = knobs.far_words - far_outstanding[v];
       if (room >= FCT_UNIT_WORDS) begin
         int unsigned mult;
         mult = room / FCT_UNIT_WORDS;
@@ -377,6 +382,7 @@ module tb_sdl_mac;
         in.fct_vc = v;
         in.fct_mult = mult;
         far_outstanding[v] += mult * FCT_UNIT_WORDS;
+        if (v >= NV) unbuilt_fcts++;
       end
     end
 
@@ -476,7 +482,9 @@ module tb_sdl_mac;
         tight_limits: 0,
         under_time: 0,
         ack_delay_max: 200,
-        measure_share: 0
+        measure_share: 0,
+        far_words: CFG.rx_vc_words,
+        far_vcs: NV
     };
     case (name)
       "basic": begin
@@ -530,6 +538,12 @@ module tb_sdl_mac;
       end
       "bw_limit": begin
         knobs.cycles = 0;
+      end
+      "far_large": begin
+        knobs.far_words = FAR_LARGE_WORDS;
+        knobs.far_vcs = MAX_VCS;
+        knobs.fct_rate = 40;
+        knobs.source_rate = 60;
       end
       "abort": begin
         knobs.abort_rate = 15;
@@ -606,6 +620,7 @@ module tb_sdl_mac;
       end
     end
 
+    if (test_name == "far_large") far_announce();
     if (test_name == "bw_limit") bw_limit_cases();
     else run_cycles(knobs.cycles);
 
@@ -617,6 +632,7 @@ module tb_sdl_mac;
     if ((test_name == "slots" || test_name == "slot_tick") && cuts == 0) begin
       tb_error("no frame was cut at a slot boundary");
     end
+    if (knobs.far_vcs > NV && unbuilt_fcts == 0) tb_error("no FCT for a VC that is not built");
     $display("cycles %0d, takes %0d, frames %0d, cuts %0d, aborts %0d, peer resets %0d,", cycle,
              takes, frames_done, cuts, aborts, resets_seen);
     $display("over-use cycles %0d, under-use cycles %0d", overuse_seen, underuse_seen);
@@ -624,6 +640,86 @@ module tb_sdl_mac;
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
     $finish;
   end
+
+  // every input idle for one cycle
+  task automatic drive_quiet();
+    fill_inputs_from_ctrl();
+    in.fct_valid = 0;
+    in.fct_vc = 0;
+    in.fct_mult = 0;
+    in.grant_take = 0;
+    in.refund_valid = 0;
+    in.refund_vc = 0;
+    in.refund_words = 0;
+    in.done_valid = 0;
+    in.done_vc = 0;
+    in.done_words = 0;
+    in.dll_reset = 0;
+    in.link_up = 1;
+    in.slot_tick = 0;
+    in.slot_wr_valid = 0;
+    in.slot_wr_index = 0;
+    in.slot_wr_mask = '0;
+    for (int v = 0; v < MAX_VCS; v++) in.words_ready[v] = 0;
+    in.retry_free = retry_total;
+    fct_rx = '0;
+    txb_words_ready = '0;
+    retry_free_words = (LEN_W + 5)'(retry_total);
+    grant_take = 0;
+    refund = '0;
+    frame_done = '0;
+    dll_reset = 0;
+    link_up = 1;
+    slot_tick = 0;
+    slot_wr = '0;
+    slot_read = 0;
+  endtask
+
+  // A far end with FAR_LARGE_WORDS of receive buffer on every one of the eight VCs
+  // announces its room, so the credit of our VCs passes our own receive buffer. The credit
+  // shown must equal the words announced, counted here, in the cycle after each FCT.
+  task automatic far_announce();
+    int unsigned announced[MAX_VCS];
+    int unsigned full;
+    foreach (announced[v]) announced[v] = 0;
+    full = 0;
+    for (int count = 0; count < 400 && full < MAX_VCS; count++) begin
+      int unsigned v;
+      int unsigned room;
+      compare();
+      drive_quiet();
+      v = (count % 2 == 0) ? rand_below(NV) : rand_below(MAX_VCS);
+      room = FAR_LARGE_WORDS - announced[v];
+      if (room >= FCT_UNIT_WORDS) begin
+        int unsigned mult;
+        mult = room / FCT_UNIT_WORDS;
+        if (mult > FCT_MAX_MULT) mult = FCT_MAX_MULT;
+        mult = 1 + rand_below(mult);
+        in.fct_valid = 1;
+        in.fct_vc = v;
+        in.fct_mult = mult;
+        fct_rx = '{valid: 1'b1, vc: VC_W'(v), mult: MULT_W'(mult)};
+        announced[v] += mult * FCT_UNIT_WORDS;
+        if (v >= NV) unbuilt_fcts++;
+      end
+      model.step(in);
+      read_pending = 0;
+      cycle++;
+      @(negedge clk);
+      full = 0;
+      foreach (announced[u]) if (FAR_LARGE_WORDS - announced[u] < FCT_UNIT_WORDS) full++;
+      for (int u = 0; u < NV; u++) begin
+        if (credit[u] != CREDIT_W'(announced[u])) begin
+          tb_error($sformatf("credit of VC %0d is %0d, announced %0d", u, credit[u], announced[u]));
+        end
+      end
+    end
+    if (full < MAX_VCS) tb_error("the far end did not announce its whole buffer");
+    for (int u = 0; u < NV; u++) begin
+      $display("VC %0d: credit %0d, announced %0d", u, credit[u], announced[u]);
+    end
+    foreach (announced[v]) far_outstanding[v] = announced[v];
+  endtask
 
   // one table entry written while nothing else happens
   task automatic drive_idle_write(input int unsigned s);
