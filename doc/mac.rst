@@ -25,6 +25,8 @@ Port                  Dir     Type                Meaning
 ====================  ======  ==================  =============================================
 ``fct_rx``            in      ``sdl_fct_t``       good FCT received: VC and multiplier
 ``txb_words_ready``   in      NV x 12 bits        words in each TX buffer not yet taken
+``txb_take``          in      2 bits              words taken from the TX buffer of ``txb_vc``
+``txb_vc``            in      ``VC_W`` bits       VC whose TX buffer ``txb_take`` takes from
 ``retry_free_words``  in      12 bits             free space in the data retry buffer, words
 ``grant``             out     ``sdl_grant_t``     registered grant: valid, VC, length 1 to 64
 ``grant_take``        in      1 bit               ``sdl_rtx`` starts a frame with ``grant``
@@ -53,28 +55,50 @@ Credit is counted in words per VC. It starts at zero and changes as follows.
   ``fct_rx``.
 - A take subtracts ``grant.len`` from the granted VC, shown in the cycle after the take.
 - A refund adds its words back, shown two cycles after the ``refund`` pulse. A refund is
-  limited to the words held for its VC in the cycle after the pulse (see below), so it
-  never adds more than was taken and not yet reported.
-- ``dll_reset`` sets every VC's credit and held count to zero. An FCT, take or refund in
-  the same cycle, and a refund in the cycle before, are dropped, and so are the releases
-  of ``frame_done`` and ``refund`` pulses in the same cycle and the cycle before.
+  limited to the sum of the untaken and taken counts of its VC (see below) in the cycle
+  after the pulse, so it never adds more than was granted and not yet reported.
+- ``dll_reset`` sets every VC's credit and both word counts to zero. An FCT, take or
+  refund in the same cycle, and a refund in the cycle before, are dropped. The word counts
+  also drop the ``txb_take`` words and the ``frame_done`` and ``refund`` pulses of the same
+  cycle and the cycle before.
 - An FCT for a VC that the build lacks changes no credit. A large far end announces all
   eight VCs to a small build.
 
 Credit saturates at 4095 words, which a far end with at most 4095 words of receive buffer
-per VC never reaches.
-A grant never exceeds its VC's credit, and credit never goes below zero, so no VC is ever
-sent beyond the far end's room.
+per VC never reaches. A grant never exceeds its VC's credit, and credit never goes below
+zero, so no VC is ever sent beyond the far end's room.
 
 Held words
 ----------
 
-``txb_words_ready`` only falls as ``sdl_rtx`` takes words out of the TX buffer, which
-happens over the length of the frame. The MAC therefore holds a taken frame's length
-against its VC from the cycle after the take. The words leave the held count when the frame
-is reported: a ``frame_done`` or ``refund`` pulse in cycle f releases its words from cycle
-f + 3. The words ready for the next grant are ``txb_words_ready`` less the held count, or
-zero when the held count is larger.
+``txb_words_ready`` falls only as ``sdl_rtx`` takes the words of a frame, over the length
+of the frame. The words that a taken frame has not yet taken are held against its VC, so
+they are not granted a second time, and a word that has been taken is counted only by
+``txb_words_ready``. For this the MAC keeps two counts per VC, both zero after reset:
+
+- the untaken count, which gains ``grant.len`` in the cycle after a take of the VC;
+- the taken count, which gains the ``txb_take`` words of the VC two cycles after they are
+  taken, while the untaken count loses them in the same cycle.
+
+A report in cycle f is the ``frame_done`` words plus the ``refund`` words of that cycle for
+one VC, R words in all, and T is the VC's taken count in cycle f + 1. In cycle f + 2 the
+taken count loses the smaller of R and T, and the untaken count loses the rest of R
+(R - T when R is larger, else nothing). A frame that ran to its END has taken all its
+words, so its report only empties the taken count. The refund of a slot cut covers words
+that were never taken, and the refund of a rolled-back frame covers words that the TX
+buffer shows again, so both leave the untaken count. Neither count goes below zero.
+
+The held words of a VC in cycle c are its untaken count less the ``txb_take`` words of the
+VC in cycle c - 1, or zero when those are more. They are the words granted to the VC's
+open frames and not taken by cycle c - 1, the same point that ``txb_words_ready`` of cycle
+c shows. The words ready for the next grant are ``txb_words_ready`` less the held words,
+or zero when the held words are more.
+
+For example, a 64-word frame of VC1 is taken in cycle t together with its first word, and
+one word is taken in each cycle from t + 1 to t + 63. In cycle t + 10 the untaken count is
+55, the taken count 9 and the held words 54, while ``txb_words_ready`` has lost the 10
+words taken by cycle t + 9. Its ``frame_done`` of 64 words comes in a cycle f after
+t + 63 and empties the taken count in cycle f + 2.
 
 Grant
 -----
@@ -224,11 +248,20 @@ no VC sends beyond the credit that the far end announced. The ``share`` test run
 frames with every VC at one priority and saturated, and fails when a VC's share of the
 words is more than 2 % of its reservation away from it.
 
-``far_large`` faces the build with a far end of 512 words per VC on all eight VCs. It first
-announces that room with FCTs of random multipliers, half of them for VCs that the build
-may lack, and checks in the cycle after each FCT that the credit of every built VC equals
-the words announced, as the test counts them. Traffic then runs against the cycle model
-with the same far end.
+The frame builder model takes up to DP words per cycle and, in the large build, the first
+payload word in the cycle of the take in half of the frames, as ``sdl_rtx`` does when the
+SDF leaves room in its beat. Two more tests check the rules above without the cycle model
+as the only judge:
+
+- ``top_wins`` saturates every VC with ample credit and sets one VC above the rest (VC1 at
+  priority 7 over VC0 at 5 in the small build, VC3 at 5 over VC2 at 2 and the others at 0
+  to 2 in the large build). After the first four frames, every frame must go to that VC
+  and be 64 words long, and at least 200 such frames must be seen.
+- ``far_large`` faces the build with a far end of 512 words per VC on all eight VCs. It
+  first announces that room with FCTs of random multipliers, half of them for VCs that the
+  build may lack, and checks in the cycle after each FCT that the credit of every built VC
+  equals the words announced, as the test counts them. Traffic then runs against the cycle
+  model with the same far end.
 
 The ``bw_limit`` test checks the rule of :doc:`registers` that a bandwidth credit update
 uses the limits that hold in the cycle after its ``frame_done``. It does not use the cycle
@@ -261,8 +294,11 @@ it can see.
 - Every taken frame is reported with words that add up to its ``grant.len``: a
   ``frame_done`` with the words sent, a ``refund`` with the rest, or both. A frame started
   before ``dll_reset`` is not reported after it.
-- ``txb_words_ready`` may lag ``txb_take`` by up to two cycles, and a frame takes its last
-  word no later than its ``frame_done`` or ``refund``.
+- A frame takes at most ``grant.len`` words, all from the TX buffer of its own VC, from
+  the cycle of its take to the cycle before its ``frame_done`` or ``refund``. Only taken
+  frames take words.
+- ``txb_words_ready`` shows the words of a ``txb_take`` as taken no later than the next
+  cycle.
 - ``sdl_rtx`` reserves a frame's whole length in the data retry buffer at the take, and
   ``retry_free_words`` shows the reservation within two cycles of the take.
 - FCTs never announce more than the far receive buffer, which can be that of the other

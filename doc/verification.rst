@@ -2236,8 +2236,9 @@ Limits of the proofs
 - The clock model of ``eb_two_clocks`` moves a pointer copy through the synchronizers
   as a whole word, so it says nothing about metastability or skew between bits, which the
   Gray code is there for. ``eb`` proves the same properties with one clock.
-- The ``mac`` proof takes ``frame_done`` free, so it shows that credit holds whatever the
-  frame builder reports, but not that the held words follow it.
+- The ``mac`` proof takes ``frame_done``, ``txb_take`` and ``txb_vc`` free, so it shows
+  that credit holds whatever the frame builder reports, but not that the held words follow
+  it.
 
 Coverage
 --------

@@ -279,6 +279,8 @@ module sdl_codec
       .rst_n           (core_rst_n),
       .fct_rx          (fct_rx),
       .txb_words_ready (txb_words_ready),
+      .txb_take        (txb_take),
+      .txb_vc          (txb_vc),
       .retry_free_words(retry_free_words),
       .grant           (grant),
       .grant_take      (grant_take),

@@ -9,6 +9,8 @@ module sdl_mac
     input  logic                                      rst_n,
     input  sdl_fct_t                                  fct_rx,
     input  logic          [     NV-1:0][CREDIT_W-1:0] txb_words_ready,
+    input  logic          [        1:0]               txb_take,
+    input  logic          [   VC_W-1:0]               txb_vc,
     input  logic          [  LEN_W+4:0]               retry_free_words,
     output sdl_grant_t                                grant,
     input  logic                                      grant_take,
@@ -36,9 +38,6 @@ module sdl_mac
   localparam sdl_mac_ctrl_t CTRL_SHAPE = '0;
   localparam int unsigned BW_W = $bits(CTRL_SHAPE.bw_max[0]);
   localparam int unsigned KEY_W = PRIO_W + BW_W;
-  // Words of a finished or refunded frame stay reserved against txb_words_ready for this
-  // many cycles, which covers the lag of the TX buffer count behind txb_take.
-  localparam int unsigned RELEASE_DELAY = 2;
 
   function automatic logic [LEN_W-1:0] cap_frame(input logic [CREDIT_W-1:0] words);
     return (words >= CREDIT_W'(MAX_FRAME_WORDS)) ? FRAME_MAX : LEN_W'(words);
@@ -99,85 +98,115 @@ module sdl_mac
   assign take = grant_take && grant.valid && !dll_reset;
 
   // HELD WORDS
-  // Words of a granted frame are held against the TX buffer count until the frame has
-  // ended or been refunded, because the count only falls as the words are taken.
-  sdl_vc_words_t [RELEASE_DELAY-1:0]               done_pipe_q;
-  sdl_vc_words_t [RELEASE_DELAY-1:0]               refund_pipe_q;
-  logic          [           NV-1:0][CREDIT_W-1:0] held_q;
+  // Granted words wait here until their frame takes them, because txb_words_ready only
+  // falls as words are taken. The take and report inputs are registered first, so only
+  // grant_take reaches these counters in its own cycle.
+  logic          [     1:0]               words_taken_q;
+  logic          [VC_W-1:0]               words_vc_q;
+  sdl_vc_words_t                          done_q;
+  sdl_vc_words_t                          refund_q;
+  logic          [  NV-1:0][CREDIT_W-1:0] untaken_q;
+  logic          [  NV-1:0][CREDIT_W-1:0] taken_q;
+  logic          [  NV-1:0][CREDIT_W-1:0] untaken_next;
+  logic          [  NV-1:0][CREDIT_W-1:0] taken_next;
+  logic          [  NV-1:0][CREDIT_W-1:0] held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_pipe_q   <= '0;
-      refund_pipe_q <= '0;
+      words_taken_q <= '0;
+      words_vc_q    <= '0;
+      done_q        <= '0;
+      refund_q      <= '0;
     end else if (dll_reset) begin
-      done_pipe_q   <= '0;
-      refund_pipe_q <= '0;
+      words_taken_q <= '0;
+      words_vc_q    <= '0;
+      done_q        <= '0;
+      refund_q      <= '0;
     end else begin
-      done_pipe_q   <= {done_pipe_q[RELEASE_DELAY-2:0], frame_done};
-      refund_pipe_q <= {refund_pipe_q[RELEASE_DELAY-2:0], refund};
+      words_taken_q <= txb_take;
+      words_vc_q    <= txb_vc;
+      done_q        <= frame_done;
+      refund_q      <= refund;
     end
   end
 
-  sdl_vc_words_t                        done_out;
-  sdl_vc_words_t                        refund_out;
-  logic          [NV-1:0][CREDIT_W-1:0] held_next;
-
-  assign done_out   = done_pipe_q[RELEASE_DELAY-1];
-  assign refund_out = refund_pipe_q[RELEASE_DELAY-1];
-
+  // A report of R words first removes up to R taken words of its VC. The rest were never
+  // taken (a cut) or are shown again (a rollback), so they leave the untaken count.
   always_comb begin
     for (int v = 0; v < NV; v++) begin
+      logic [CREDIT_SUM_W-1:0] reported;
+      logic [CREDIT_SUM_W-1:0] taken_now;
       logic [CREDIT_SUM_W-1:0] added;
       logic [CREDIT_SUM_W-1:0] released;
-      added = CREDIT_SUM_W'(held_q[v]);
+      reported = '0;
+      if (done_q.valid && 32'(done_q.vc) == v) begin
+        reported = reported + CREDIT_SUM_W'(done_q.words);
+      end
+      if (refund_q.valid && 32'(refund_q.vc) == v) begin
+        reported = reported + CREDIT_SUM_W'(refund_q.words);
+      end
+      taken_now = '0;
+      if (32'(words_vc_q) == v) begin
+        taken_now = CREDIT_SUM_W'(words_taken_q);
+      end
+
+      if (reported >= CREDIT_SUM_W'(taken_q[v])) begin
+        taken_next[v] = CREDIT_W'(taken_now);
+        released = taken_now + reported - CREDIT_SUM_W'(taken_q[v]);
+      end else begin
+        taken_next[v] = CREDIT_W'(CREDIT_SUM_W'(taken_q[v]) - reported + taken_now);
+        released = taken_now;
+      end
+
+      added = CREDIT_SUM_W'(untaken_q[v]);
       if (take && 32'(grant.vc) == v) begin
         added = added + CREDIT_SUM_W'(grant.len);
       end
-      released = '0;
-      if (done_out.valid && 32'(done_out.vc) == v) begin
-        released = released + CREDIT_SUM_W'(done_out.words);
-      end
-      if (refund_out.valid && 32'(refund_out.vc) == v) begin
-        released = released + CREDIT_SUM_W'(refund_out.words);
-      end
-      held_next[v] = (released >= added) ? '0 : CREDIT_W'(added - released);
+      untaken_next[v] = (released >= added) ? '0 : CREDIT_W'(added - released);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q <= '0;
+      untaken_q <= '0;
+      taken_q   <= '0;
     end else if (dll_reset) begin
-      held_q <= '0;
+      untaken_q <= '0;
+      taken_q   <= '0;
     end else begin
-      held_q <= held_next;
+      untaken_q <= untaken_next;
+      taken_q   <= taken_next;
+    end
+  end
+
+  // The untaken count sees a take one cycle after txb_words_ready does, so the registered
+  // take is subtracted once more here.
+  always_comb begin
+    for (int v = 0; v < NV; v++) begin
+      held[v] = untaken_q[v];
+      if (32'(words_vc_q) == v) begin
+        held[v] = (untaken_q[v] > CREDIT_W'(words_taken_q))
+            ? untaken_q[v] - CREDIT_W'(words_taken_q) : '0;
+      end
     end
   end
 
   // FAR-END CREDIT
-  // A refund is accepted only up to the words still held for its VC. After dll_reset
-  // nothing is held, so a late refund of a frame from before the reset adds no credit.
-  sdl_vc_words_t                           refund_q;
-  logic          [   NV-1:0][CREDIT_W-1:0] credit_q;
-  logic          [   NV-1:0][CREDIT_W-1:0] credit_next;
-  logic          [LEN_W-1:0]               refund_words;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refund_q <= '0;
-    end else if (dll_reset) begin
-      refund_q <= '0;
-    end else begin
-      refund_q <= refund;
-    end
-  end
+  // A refund is accepted only up to the words of its VC that are granted and not yet
+  // reported. After dll_reset there are none, so a late refund of a frame from before the
+  // reset adds no credit.
+  logic [          NV-1:0][CREDIT_W-1:0] credit_q;
+  logic [          NV-1:0][CREDIT_W-1:0] credit_next;
+  logic [       LEN_W-1:0]               refund_words;
+  logic [CREDIT_SUM_W-1:0]               refund_open;
 
   always_comb begin
     refund_words = '0;
+    refund_open  = CREDIT_SUM_W'(untaken_q[refund_q.vc]) + CREDIT_SUM_W'(taken_q[refund_q.vc]);
     if (refund_q.valid) begin
       refund_words = refund_q.words;
-      if (CREDIT_W'(refund_q.words) > held_q[refund_q.vc]) begin
-        refund_words = LEN_W'(held_q[refund_q.vc]);
+      if (CREDIT_SUM_W'(refund_q.words) > refund_open) begin
+        refund_words = LEN_W'(refund_open);
       end
     end
   end
@@ -284,8 +313,8 @@ module sdl_mac
       logic [LEN_W-1:0] credit_len;
       logic [LEN_W-1:0] len;
       ready_len = '0;
-      if (txb_words_ready[v] > held_q[v]) begin
-        ready_len = cap_frame(txb_words_ready[v] - held_q[v]);
+      if (txb_words_ready[v] > held[v]) begin
+        ready_len = cap_frame(txb_words_ready[v] - held[v]);
       end
       credit_len = cap_frame(credit_q[v]);
       len = (ready_len < credit_len) ? ready_len : credit_len;
@@ -397,8 +426,19 @@ module sdl_mac
 
   a_refund_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      refund_q.valid |-> CREDIT_W'(refund_q.words) <= held_q[refund_q.vc])
+      refund_q.valid |-> CREDIT_SUM_W'(refund_q.words) <= refund_open)
   else $error("sdl_mac: refund of words that were not granted");
+
+  a_take_vc :
+  assert property (@(posedge clk) disable iff (!rst_n) txb_take != '0 |-> 32'(txb_vc) < NV)
+  else $error("sdl_mac: words taken from a VC that is not built");
+
+  for (genvar v = 0; v < NV; v++) begin : g_count
+    a_taken_granted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        words_vc_q != VC_W'(v) || CREDIT_W'(words_taken_q) <= untaken_q[v])
+    else $error("sdl_mac: VC %0d took more words than it was granted", v);
+  end
 
   // The far end announces at most 4095 words per VC, which the credit counter holds
   // without its clamp.

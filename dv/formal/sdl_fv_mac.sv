@@ -12,6 +12,8 @@ module sdl_fv_mac
     input logic                                    rst_n,
     input sdl_fct_t                                fct_rx,
     input logic          [   NV-1:0][CREDIT_W-1:0] txb_words_ready,
+    input logic          [      1:0]               txb_take,
+    input logic          [ VC_W-1:0]               txb_vc,
     input logic          [LEN_W+4:0]               retry_free_words,
     input logic                                    take_request,
     input sdl_vc_words_t                           refund,
@@ -46,6 +48,8 @@ module sdl_fv_mac
       .rst_n           (rst_n),
       .fct_rx          (fct_rx),
       .txb_words_ready (txb_words_ready),
+      .txb_take        (txb_take),
+      .txb_vc          (txb_vc),
       .retry_free_words(retry_free_words),
       .grant           (grant),
       .grant_take      (grant_take),
@@ -129,7 +133,8 @@ module sdl_fv_mac
 
   // NEIGHBOUR RULES
   // These are the rules that the frame builder and the far end keep. Everything else is
-  // free: FCTs, frame_done, txb_words_ready, retry room, link state, slot inputs and ctrl.
+  // free: FCTs, frame_done, txb_words_ready, takes of words, retry room, link state, slot
+  // inputs and ctrl.
   logic env_vc_ok;
   logic env_refund_ok;
   logic env_model_ok;

@@ -115,6 +115,8 @@ module sdl_fv_sim;
       .rst_n           (rst_n),
       .fct_rx          (mac_fct),
       .txb_words_ready (mac_ready),
+      .txb_take        (2'd0),
+      .txb_vc          ('0),
       .retry_free_words(mac_retry_free),
       .take_request    (mac_take),
       .refund          (mac_refund),

@@ -13,6 +13,8 @@ package tb_mac_model_pkg;
     int unsigned words_ready[MAX_VCS];
     int unsigned retry_free;
     bit grant_take;
+    int unsigned take_words;  // txb_take
+    int unsigned take_vc;  // txb_vc
     bit refund_valid;
     int unsigned refund_vc;
     int unsigned refund_words;
@@ -57,14 +59,15 @@ package tb_mac_model_pkg;
   class mac_model;
     int unsigned nv;
 
-    // far-end credit and held words
+    // far-end credit and the two word counts
     int unsigned credit[MAX_VCS];
-    int unsigned held[MAX_VCS];
+    int unsigned untaken[MAX_VCS];
+    int unsigned taken[MAX_VCS];
     bit refund_late_valid;  // refund of the cycle before, still to be credited
     int unsigned refund_late_vc;
     int unsigned refund_late_words;
-    bit release_valid[3];  // frame_done and refund pulses of the last cycles
-    int unsigned release_words[3][MAX_VCS];
+    int unsigned took_words[MAX_VCS];  // txb_take words of the cycle before, per VC
+    int unsigned reported[MAX_VCS];  // frame_done and refund words of the cycle before
 
     // retry room
     int unsigned room;
@@ -107,17 +110,16 @@ package tb_mac_model_pkg;
     function void reset();
       foreach (credit[v]) begin
         credit[v] = 0;
-        held[v] = 0;
+        untaken[v] = 0;
+        taken[v] = 0;
+        took_words[v] = 0;
+        reported[v] = 0;
         bw[v] = 0;
         bw_delta[v] = 0;
         at_max_run[v] = 0;
         underuse_done[v] = 0;
       end
       refund_late_valid = 0;
-      foreach (release_valid[i]) begin
-        release_valid[i] = 0;
-        foreach (release_words[i][v]) release_words[i][v] = 0;
-      end
       room = 0;
       foreach (take_len[i]) take_len[i] = 0;
       foreach (slot_table[s]) slot_table[s] = all_vcs();
@@ -158,6 +160,11 @@ package tb_mac_model_pkg;
       return o;
     endfunction
 
+    // untaken count less the words taken in the cycle before
+    function int unsigned held(int unsigned v);
+      return untaken[v] > took_words[v] ? untaken[v] - took_words[v] : 0;
+    endfunction
+
     // eligibility, length and precedence from the state of this cycle
     function choice_t choose(const ref mac_in_t in);
       choice_t c;
@@ -170,7 +177,7 @@ package tb_mac_model_pkg;
         int unsigned ready_len;
         int unsigned len;
         bit wins;
-        ready_len = in.words_ready[v] > held[v] ? in.words_ready[v] - held[v] : 0;
+        ready_len = in.words_ready[v] > held(v) ? in.words_ready[v] - held(v) : 0;
         len = min3(ready_len, credit[v], room);
         len = len < LEN_MAX ? len : LEN_MAX;
         if (!mask[v] || len == 0) continue;
@@ -211,50 +218,53 @@ package tb_mac_model_pkg;
       next_mask = slot_table[next_slot];
       mask_event = advance || next_mask != mask;
 
-      // credit
+      // credit and word counts
       begin
-        int unsigned next_credit[MAX_VCS];
-        int unsigned next_held  [MAX_VCS];
+        int unsigned next_credit [MAX_VCS];
+        int unsigned next_untaken[MAX_VCS];
+        int unsigned next_taken  [MAX_VCS];
         for (int unsigned v = 0; v < nv; v++) begin
           int gained;
           int spent;
-          int released;
+          int open_words;
+          int left;
           gained = credit[v];
           if (in.fct_valid && in.fct_vc == v) gained += 16 * in.fct_mult;
           if (refund_late_valid && refund_late_vc == v) begin
-            gained += refund_late_words < held[v] ? refund_late_words : held[v];
+            open_words = untaken[v] + taken[v];
+            gained += refund_late_words < open_words ? refund_late_words : open_words;
           end
           spent = (take && take_vc == v) ? take_words : 0;
           if (spent >= gained) next_credit[v] = 0;
           else if (gained - spent > CREDIT_MAX) next_credit[v] = CREDIT_MAX;
           else next_credit[v] = gained - spent;
 
-          released = release_valid[1] ? release_words[1][v] : 0;
-          gained = held[v] + ((take && take_vc == v) ? take_words : 0);
-          next_held[v] = released >= gained ? 0 : gained - released;
+          // a report takes from the taken count first and the rest from the untaken count
+          left = int'(untaken[v]) + spent - int'(took_words[v]);
+          if (reported[v] > taken[v]) begin
+            left -= int'(reported[v] - taken[v]);
+            next_taken[v] = took_words[v];
+          end else begin
+            next_taken[v] = taken[v] - reported[v] + took_words[v];
+          end
+          next_untaken[v] = left > 0 ? left : 0;
         end
         for (int unsigned v = 0; v < nv; v++) begin
-          credit[v] = in.dll_reset ? 0 : next_credit[v];
-          held[v]   = in.dll_reset ? 0 : next_held[v];
+          credit[v]  = in.dll_reset ? 0 : next_credit[v];
+          untaken[v] = in.dll_reset ? 0 : next_untaken[v];
+          taken[v]   = in.dll_reset ? 0 : next_taken[v];
         end
       end
 
-      // words released three cycles after their pulse, dropped by a peer reset
-      release_valid[1] = release_valid[0];
-      release_words[1] = release_words[0];
-      release_valid[0] = 0;
-      foreach (release_words[0][v]) release_words[0][v] = 0;
-      if (in.done_valid) begin
-        release_valid[0] = 1;
-        release_words[0][in.done_vc] += in.done_words;
+      // takes and reports reach the word counts one cycle late, and a peer reset drops them
+      foreach (took_words[v]) begin
+        took_words[v] = 0;
+        reported[v]   = 0;
       end
-      if (in.refund_valid) begin
-        release_valid[0] = 1;
-        release_words[0][in.refund_vc] += in.refund_words;
-      end
-      if (in.dll_reset) begin
-        release_valid[0] = 0;
-        release_valid[1] = 0;
+      if (!in.dll_reset) begin
+        if (in.take_words != 0) took_words[in.take_vc] = in.take_words;
+        if (in.done_valid) reported[in.done_vc] += in.done_words;
+        if (in.refund_valid) reported[in.refund_vc] += in.refund_words;
       end
       refund_late_valid = in.refund_valid && !in.dll_reset;
       refund_late_vc = in.refund_vc;

@@ -12,6 +12,8 @@ module tb_sdl_mac;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned SHARE_FRAMES = 10_000;
   localparam real SHARE_TOLERANCE = 0.02;  // of the reservation
+  localparam int unsigned TOP_WARMUP = 4;  // frames before the top VC's buffer is full
+  localparam int unsigned TOP_FRAMES = 200;
   localparam int unsigned FAR_LARGE_WORDS = 512;  // receive buffer per VC of a large far end
 
   // CLOCK AND RESET
@@ -22,6 +24,8 @@ module tb_sdl_mac;
   // DUT
   sdl_fct_t fct_rx;
   logic [NV-1:0][CREDIT_W-1:0] txb_words_ready;
+  logic [1:0] txb_take;
+  logic [VC_W-1:0] txb_vc;
   logic [LEN_W+4:0] retry_free_words;
   sdl_grant_t grant;
   logic grant_take;
@@ -47,6 +51,8 @@ module tb_sdl_mac;
       .rst_n           (rst_n),
       .fct_rx          (fct_rx),
       .txb_words_ready (txb_words_ready),
+      .txb_take        (txb_take),
+      .txb_vc          (txb_vc),
       .retry_free_words(retry_free_words),
       .grant           (grant),
       .grant_take      (grant_take),
@@ -91,6 +97,7 @@ module tb_sdl_mac;
     bit measure_share;
     int unsigned far_words;  // receive buffer per VC of the far end
     int unsigned far_vcs;  // RX VCs of the far end, FCTs for those we lack are ignored
+    bit top_wins;  // one VC above the rest, checked to win every frame in full
   } knobs_t;
 
   knobs_t knobs;
@@ -135,6 +142,8 @@ module tb_sdl_mac;
   int unsigned overuse_seen = 0;
   int unsigned underuse_seen = 0;
   int unsigned resets_seen = 0;
+  int unsigned top_vc = 0;  // highest priority VC of the top_wins test
+  int unsigned top_frames = 0;
   int unsigned unbuilt_fcts = 0;
 
   mac_model model;
@@ -156,6 +165,19 @@ module tb_sdl_mac;
     end
     if (knobs.equal_priority) begin
       for (int v = 0; v < NV; v++) ctrl.priority_level[v] = 3'd2;
+    end
+    // VC3 at 5 and VC2 at 2 over the rest at 0 to 2 in the large build, VC1 at 7 over VC0
+    // at 5 in the small build
+    if (knobs.top_wins) begin
+      top_vc = NV > 3 ? 3 : NV - 1;
+      for (int v = 0; v < NV; v++) ctrl.priority_level[v] = 3'(rand_below(3));
+      if (NV > 3) begin
+        ctrl.priority_level[2] = 3'd2;
+        ctrl.priority_level[3] = 3'd5;
+      end else begin
+        ctrl.priority_level[0] = 3'd5;
+        ctrl.priority_level[NV-1] = 3'd7;
+      end
     end
     // reservations that add up to 256, each at least 8
     left = 256;
@@ -260,6 +282,8 @@ module tb_sdl_mac;
     in.fct_mult = 0;
     in.slot_wr_index = 0;
     in.slot_wr_mask = '0;
+    in.take_words = 0;
+    in.take_vc = rand_below(MAX_VCS);  // ignored without words
 
     // peer reset and link state
     if (rand_below(10_000) < knobs.dll_rate) begin
@@ -316,6 +340,8 @@ module tb_sdl_mac;
         end
         source_words[frame_vc] -= count;
         frame_sent += count;
+        in.take_words = count;
+        in.take_vc = frame_vc;
       end
     end
     if (in.done_valid) begin
@@ -348,7 +374,32 @@ module tb_sdl_mac;
         tb_error($sformatf("granted %0d words with the retry buffer full", grant.len));
       end
       takes++;
-
+      // With two words per beat the frame builder takes the first payload word beside the
+      // SDF.
+      if (DP > 1 && rand_below(2) == 0) begin
+        if (source_words[frame_vc] == 0) begin
+          tb_error($sformatf("VC %0d was granted words that its TX buffer does not hold", frame_vc
+                   ));
+        end else begin
+          source_words[frame_vc] -= 1;
+          frame_sent = 1;
+          in.take_words = 1;
+          in.take_vc = frame_vc;
+        end
+      end
+      if (knobs.top_wins && takes > TOP_WARMUP) begin
+        if (grant.vc != top_vc || grant.len != MAX_FRAME_WORDS) begin
+          tb_error($sformatf(
+                   "frame of %0d words to VC %0d, expected %0d words to VC %0d",
+                   grant.len,
+                   grant.vc,
+                   MAX_FRAME_WORDS,
+                   top_vc
+                   ));
+        end else begin
+          top_frames++;
+        end
+      end
     end
 
     // peer reset: frames in flight are dropped unreported and the far end starts over
@@ -426,6 +477,8 @@ module tb_sdl_mac;
     for (int v = 0; v < NV; v++) txb_words_ready[v] = CREDIT_W'(in.words_ready[v]);
     retry_free_words = (LEN_W + 5)'(in.retry_free);
     grant_take = in.grant_take;
+    txb_take = 2'(in.take_words);
+    txb_vc = VC_W'(in.take_vc);
     refund = '{valid: in.refund_valid, vc: VC_W'(in.refund_vc), words: LEN_W'(in.refund_words)};
     frame_done = '{valid: in.done_valid, vc: VC_W'(in.done_vc), words: LEN_W'(in.done_words)};
     dll_reset = in.dll_reset;
@@ -484,7 +537,8 @@ module tb_sdl_mac;
         ack_delay_max: 200,
         measure_share: 0,
         far_words: CFG.rx_vc_words,
-        far_vcs: NV
+        far_vcs: NV,
+        top_wins: 0
     };
     case (name)
       "basic": begin
@@ -545,6 +599,14 @@ module tb_sdl_mac;
         knobs.fct_rate = 40;
         knobs.source_rate = 60;
       end
+      "top_wins": begin
+        knobs.saturated = 1;
+        knobs.take_rate = 100;
+        knobs.stall_rate = 0;
+        knobs.fct_rate = 100;
+        knobs.ack_delay_max = 40;
+        knobs.top_wins = 1;
+      end
       "abort": begin
         knobs.abort_rate = 15;
         knobs.slot_period = 60;
@@ -597,6 +659,8 @@ module tb_sdl_mac;
     txb_words_ready = '0;
     retry_free_words = '0;
     grant_take = 0;
+    txb_take = '0;
+    txb_vc = '0;
     refund = '0;
     frame_done = '0;
     dll_reset = 0;
@@ -632,6 +696,9 @@ module tb_sdl_mac;
     if ((test_name == "slots" || test_name == "slot_tick") && cuts == 0) begin
       tb_error("no frame was cut at a slot boundary");
     end
+    if (knobs.top_wins && top_frames < TOP_FRAMES) begin
+      tb_error($sformatf("only %0d full frames of the top VC", top_frames));
+    end
     if (knobs.far_vcs > NV && unbuilt_fcts == 0) tb_error("no FCT for a VC that is not built");
     $display("cycles %0d, takes %0d, frames %0d, cuts %0d, aborts %0d, peer resets %0d,", cycle,
              takes, frames_done, cuts, aborts, resets_seen);
@@ -660,12 +727,16 @@ module tb_sdl_mac;
     in.slot_wr_valid = 0;
     in.slot_wr_index = 0;
     in.slot_wr_mask = '0;
+    in.take_words = 0;
+    in.take_vc = 0;
     for (int v = 0; v < MAX_VCS; v++) in.words_ready[v] = 0;
     in.retry_free = retry_total;
     fct_rx = '0;
     txb_words_ready = '0;
     retry_free_words = (LEN_W + 5)'(retry_total);
     grant_take = 0;
+    txb_take = '0;
+    txb_vc = '0;
     refund = '0;
     frame_done = '0;
     dll_reset = 0;
@@ -733,6 +804,8 @@ module tb_sdl_mac;
     in.slot_tick = 0;
     for (int v = 0; v < MAX_VCS; v++) in.words_ready[v] = 0;
     in.retry_free = retry_total;
+    in.take_words = 0;
+    in.take_vc = 0;
     in.slot_wr_valid = 1;
     in.slot_wr_index = s;
     in.slot_wr_mask = MAX_VCS'($urandom) | MAX_VCS'(knobs.vc0_everywhere);
@@ -740,6 +813,8 @@ module tb_sdl_mac;
     txb_words_ready = '0;
     retry_free_words = (LEN_W + 5)'(retry_total);
     grant_take = 0;
+    txb_take = '0;
+    txb_vc = '0;
     refund = '0;
     frame_done = '0;
     dll_reset = 0;
@@ -878,6 +953,8 @@ module tb_sdl_mac;
     txb_words_ready = '0;
     retry_free_words = (LEN_W + 5)'(retry_total);
     grant_take = 0;
+    txb_take = '0;
+    txb_vc = '0;
     refund = '0;
     frame_done = '0;
     dll_reset = 0;
