@@ -1223,6 +1223,16 @@ the cases with the change in cycle f + 1, and one that takes the limits of cycle
 6 errors, all in the cases with the change in cycle f + 2. The rule as seen from the APB
 port is not tested (see `Not covered`_).
 
+``top_wins`` and ``far_large`` were run in both builds on the RTL before and after the
+change that counts each held word once and bounds the credit by its counter. Before it,
+``top_wins`` failed in the small build (seed 27, 649 errors, with frames of 2, 6 and 62
+words to VC1) and passed in the large build, where the saturated 256-word TX buffer of the
+testbench leaves more than 64 words beside the double count. ``far_large`` stopped in the
+small build on ``a_credit_bound`` (seed 26) and ``a_fct_vc`` (seed 28) and passed in the
+large build. After the change ``make test-mac`` passed in both builds, and so did seeds 100
+to 140 of ``random``, ``abort``, ``dll_reset``, ``top_wins`` and ``far_large`` in each
+build, which are not in the list.
+
 Scheduler model and tests
 -------------------------
 
@@ -1472,6 +1482,13 @@ In the small build a word takes two cycles, the window is 11 cycles wide on aver
 with two VCs the state that decides a frame seldom changes within three cycles of the
 decision. An arbiter three cycles late therefore passed the two QoS tests tried in the
 small build, and the row of that build uses eight cycles.
+
+Once the MAC counted each held word once, ``dv/mutants/run.sh mac`` killed m35 again
+(``qos_priority`` 41, large build), and m36 survived ``qos_priority`` 41 of the small
+build. End A's model checked 3,490 of 3,502 new data frames and rejected none. The same
+patch on the RTL before that change was killed by the same test in the same runner. Run
+against the ``sdl_mac`` unit testbench of the small build in a scratch copy of the table,
+m36 was killed by ``basic`` 1, ``random`` 9 and ``top_wins`` 27, each by a test check.
 
 Tests
 ~~~~~
@@ -1983,8 +2000,9 @@ Every harness holds reset in the first cycle and may assert it again at any time
   jitter. Every step outside reset has a rising edge, because a step without one changes
   no state. A frequency offset is not modelled, so CC deletion is exercised but never
   needed.
-- ``mac``: FCTs, ``frame_done``, ``txb_words_ready``, ``retry_free_words``, ``link_up``,
-  ``slot_tick``, ``slot_wr`` and all of ``ctrl`` are free in every cycle. VC numbers are
+- ``mac``: FCTs, ``frame_done``, ``txb_words_ready``, ``txb_take``, ``txb_vc``,
+  ``retry_free_words``, ``link_up``, ``slot_tick``, ``slot_wr`` and all of ``ctrl`` are
+  free in every cycle. VC numbers are
   below 2 and ``frame_done`` carries 1 to 64 words. ``grant_take`` comes only with
   ``grant.valid``. A refund returns only words taken and not yet reported by
   ``frame_done`` or a refund, as the rules for the neighbours in :doc:`mac` require. The
