@@ -36,7 +36,8 @@ Testbench
    * - ``dv/tb/sdl_tb_scoreboard.sv``
      - reference model and scoreboard for one direction
    * - ``dv/tb/sdl_tb_lane_monitor.sv``, ``dv/tb/sdl_tb_link_monitor.sv``
-     - passive decoders of the transmit symbols of one lane and of one codec's frames
+     - passive decoders of the transmit symbols of one lane and of one codec's frames,
+       with the spacing of NACK words checked in every test
    * - ``dv/tb/sdl_tb_selftest.sv``
      - a separate top that feeds faulty streams to the reference model and checks that
        each fault is reported
@@ -353,6 +354,29 @@ carrying link words. Settings come from plusargs, listed with each test.
        stays up and carries traffic, and the lane rejoins after the fault. The episodes
        are printed, not checked, because the lane delivers error words until its
        bucket overflows
+   * - ``lane_loss_take`` (``+ROUNDS``, 24 unless set, ``+CABLE``, 2 cycles unless set)
+     - a short cable, so few frames are unacknowledged when the mask changes. VC0 and VC1
+       of both ends saturated with packets of 1 to 64 bytes, VC0 at its reset
+       level of 7. In each round a random lane from B to A fails by loss of signal or by
+       constant zeros (alternating) at a random delay of up to two frame times after a
+       first transmission of VC0 is seen in its payload on A's wire, so A's transmit mask
+       changes while VC0 frames are under way. The lane then rejoins
+     - nothing lost, duplicated or reordered, both masks follow each loss and rejoin, and
+       the count of end A's VC0 rollbacks followed by the SDF of the next VC0 frame within
+       three cycles is above zero. These are seen on the ports between ``sdl_rtx`` and
+       ``sdl_vcb`` (``txb_rollback_valid``, ``grant``, ``grant_take``). A take from the VC
+       being rolled back in the rollback cycle fails every test that runs
+   * - ``nack_mask_change`` (``+ROUNDS``, 40 unless set)
+     - light traffic of short packets both ways. In each round an error from B to A puts
+       A's receiver in a retry episode while every NACK of A is rewritten on the cable
+       into a NACK of B's own polarity, which B ignores, so A repeats its NACK at each
+       old-polarity END from B. A random lane from A to B then loses its signal at B, so B
+       and then A drop it from their masks while B's stream still reaches A. After 600
+       cycles A's NACKs reach B again and the lane rejoins
+     - at least 16 words between two NACK words of A on its lanes, counted on the lanes
+       of its transmit mask, and NACK repeats with a mask change within 32 words after
+       the first of them counted above zero. The spacing check is in the wire monitor and
+       runs in every test
    * - ``latency`` (``+PACKETS=n``)
      - every cable delay set to zero, single-beat packets of 1 to 8 bytes one at a time on
        a random VC, alternating direction, with 20 to 400 idle cycles between them
@@ -1504,6 +1528,21 @@ large-build tests of `Failures traced in the large build`_ are among them.
        16 and 12, short cable, internal slot timer of 997 cycles with every slot open
      - over 10,000 new data frames after 300 frames of warm-up, each VC's share of the
        payload words is within 2 % of its reservation, relative
+   * - ``qos_share_random``
+     - small build, both VCs of end A at priority 0 and saturated, the reservation of VC0
+       drawn from the seed (48 to 208) and VC1 given the rest of 256
+     - as ``qos_share``
+   * - ``qos_top_priority``
+     - every VC of end A fed with 600-byte packets and the far end always ready. Large
+       build: VC3 at level 5, VC2 and VC6 at 2, the others at 0 and 1. Small build: VC1 at
+       7, VC0 at 5. In six rounds the top VC is left out of every slot until its TX buffer
+       is full, then every slot is opened while its source runs slower than the link
+       (25 % idle cycles in the large build, 55 % in the small one), so its words ready
+       fall from a full buffer to a few
+     - a frame is judged when the top VC was allowed in every slot and had at least 64
+       words ready (words accepted before the earliest state cycle, 66 cycles ahead of the
+       SDF, less its earlier frames) in every state cycle that may have decided it. Every
+       judged frame goes to the top VC and has 64 words, and at least 60 are judged
    * - ``qos_share_100m``
      - as ``qos_share`` over the 100 m cable, with ``slot_tick`` every 499 cycles
      - as ``qos_share``. Each reservation is at most a quarter of the link, below the

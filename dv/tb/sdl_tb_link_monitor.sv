@@ -576,6 +576,61 @@ module sdl_tb_link_monitor #(
     endcase
   endfunction
 
+  // NACK SPACING
+  // Words are counted on the lanes of the current transmit mask as they leave the codec,
+  // lane layer words left out. Two NACK words must have at least NACK_SPACING words between
+  // them. The count starts over when every lane has left the link or the transmitter stops.
+  localparam int unsigned NACK_SPACING = 16;
+  localparam int unsigned NEAR_MASK_WORDS = 2 * NACK_SPACING;
+  longint unsigned stream_words = 0;
+  bit nack_seen = 0;
+  longint unsigned last_nack_word = 0;
+  bit mask_change_near = 0;  // a mask change close after the last NACK word
+  int unsigned nack_repeats = 0;  // NACK words with an earlier one to measure from
+  longint unsigned nack_spacing_min = '1;
+  int unsigned nack_spacing_faults = 0;
+  int unsigned nack_across_mask = 0;  // NACK pairs with a mask change close after the first
+
+  function automatic void stream_word(input int unsigned lane, input sdl_word_t w, input logic err);
+    longint unsigned between;
+    bit new_mask;
+    if (align_mask[NL-1:0] != '0 && !align_mask[lane]) return;
+    stream_words++;
+    if (err || !is_cw(w)) return;
+    new_mask = is_cw_kind(w, CW_ALIGN) && align_columns > 0 && w.data[16+:NL] != align_mask[NL-1:0];
+    if (new_mask && nack_seen && stream_words - last_nack_word <= NEAR_MASK_WORDS)
+      mask_change_near = 1;
+    if (!is_cw_kind(w, CW_NACK)) return;
+    if (nack_seen) begin
+      between = stream_words - last_nack_word - 1;
+      nack_repeats++;
+      if (between < nack_spacing_min) nack_spacing_min = between;
+      if (mask_change_near) nack_across_mask++;
+      if (between < NACK_SPACING) begin
+        nack_spacing_faults++;
+        fault($sformatf(
+              "NACK word %0d words after the previous one%s, at least %0d required",
+              between,
+              mask_change_near ? string'(" across a mask change") : string'(""),
+              NACK_SPACING
+              ));
+      end
+    end
+    nack_seen = 1;
+    last_nack_word = stream_words;
+    mask_change_near = 0;
+  endfunction
+
+  function automatic string nack_summary();
+    return $sformatf(
+        "%0d NACK repeats, at least %0d words apart, %0d across a mask change, %0d too close",
+        nack_repeats,
+        nack_repeats == 0 ? 0 : nack_spacing_min,
+        nack_across_mask,
+        nack_spacing_faults
+    );
+  endfunction
+
   // COLUMNS
   always @(posedge clk) begin
     bit align_seen;
@@ -607,6 +662,8 @@ module sdl_tb_link_monitor #(
 
     for (int l = 0; l < NL; l++) begin
       if (word_valid[l] === 1'b1) begin
+        if (tx_en[l] === 1'b1 && (word_err[l] || !lane_layer_word(word[l])))
+          stream_word(l, word[l], word_err[l]);
         if (!word_err[l] && aim_matches(word[l]) && (hit == '0 || aim_all_lanes)) begin
           hit[l] = 1'b1;
           if (is_cw_kind(word[l], CW_SDF)) sdf_aimed = 1;
@@ -680,10 +737,14 @@ module sdl_tb_link_monitor #(
     aim_hit <= hit;
 
     for (int l = 0; l < NL; l++) if (tx_en[l] !== 1'b1) lane_down[l] = 1'b1;
-    if (lane_down == '1) restart_armed = 1;
+    if (lane_down == '1) begin
+      restart_armed = 1;
+      nack_seen = 0;
+    end
 
     // a transmitter that stops leaves its open frames unfinished
     if (tx_en == '0) begin
+      nack_seen = 0;
       open_kind = OPEN_NONE;
       bc_open   = 0;
     end

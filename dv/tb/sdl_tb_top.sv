@@ -1765,6 +1765,8 @@ module sdl_tb_top #(
     u_score_ba.finish();
     $display("wire a: %s", u_link_a.summary());
     $display("wire b: %s", u_link_b.summary());
+    $display("wire a NACK spacing: %s", u_link_a.nack_summary());
+    $display("wire b NACK spacing: %s", u_link_b.nack_summary());
     for (int v = 0; v < NV; v++) begin
       $display("vc%0d payload words against far credit: a %0d of %0d, b %0d of %0d", v,
                u_link_a.sent_words[v], u_link_b.credit_words[v], u_link_b.sent_words[v],

@@ -429,6 +429,194 @@ task automatic test_lane_loss(input lane_fault_e kind, input int unsigned direct
   check_episodes(baseline, none, 0, "rejoin");
 endtask
 
+// ROLLBACK AT A MASK CHANGE
+// A mask change that drops a first transmission rolls its words back in the next cycle.
+// End A's rollbacks are watched on the ports between sdl_rtx and the VC buffers, as the
+// unit documents name them. A case is a rollback whose VC has its next frame's SDF loaded
+// (grant_take) in the rollback cycle or in the two after it. A take from the VC being
+// rolled back in the rollback cycle, which the VC buffer does not allow, is an error.
+localparam int unsigned ROLLBACK_WINDOW = 3;
+int unsigned rollback_cases[MAX_VCS];
+int unsigned rollback_count = 0;
+int unsigned rollback_takes = 0;
+int unsigned rollback_age = ROLLBACK_WINDOW;
+int unsigned rollback_vc = 0;
+
+initial foreach (rollback_cases[v]) rollback_cases[v] = 0;
+
+`ifndef SDL_GLS_TOP
+always @(posedge clk_a) begin
+  if (rst_n_a !== 1'b1) begin
+    rollback_age = ROLLBACK_WINDOW;
+  end else begin
+    if (u_codec_a.u_rtx.txb_rollback_valid === 1'b1) begin
+      rollback_count++;
+      rollback_age = 0;
+      rollback_vc  = u_codec_a.u_rtx.txb_rollback_vc;
+      if (u_codec_a.u_rtx.txb_take != 0 && u_codec_a.u_rtx.txb_vc == 3'(rollback_vc)) begin
+        rollback_takes++;
+        if (rollback_takes <= 5)
+          tb_error($sformatf(
+                   "end a: %0d words taken from vc%0d in the cycle of its rollback",
+                   u_codec_a.u_rtx.txb_take,
+                   rollback_vc
+                   ));
+      end
+    end
+    if (rollback_age < ROLLBACK_WINDOW) begin
+      if (u_codec_a.u_rtx.grant_take === 1'b1 && u_codec_a.u_rtx.grant.vc == 3'(rollback_vc)) begin
+        rollback_cases[rollback_vc]++;
+        rollback_age = ROLLBACK_WINDOW;
+      end else begin
+        rollback_age++;
+      end
+    end
+  end
+end
+`endif
+
+// Waits until end A has a first transmission of the VC open with payload words on its wire.
+task automatic wait_vc_frame(input int unsigned vc);
+  int unsigned waited = 0;
+  forever begin
+    @(posedge clk_a);
+    if (int'(u_link_a.open_kind) == 1 && u_link_a.open_param[10:8] == 3'(vc) &&
+        !u_link_a.open_resent && u_link_a.open_words >= 1)
+      return;
+    if (++waited == 50_000) begin
+      tb_error($sformatf("no frame of vc%0d in progress on the wire of end a", vc));
+      return;
+    end
+  end
+endtask
+
+// VC0 and VC1 of both ends are saturated with short packets, and VC0 keeps its reset level
+// of 7. A lane from B to A fails, by loss of signal or by constant zeros with its clock
+// running, at a delay swept after a VC0 frame is seen on A's wire, so A drops the lane from
+// its transmit mask while VC0 frames are in progress. The lane then rejoins, which changes
+// the mask again. The scoreboard checks that every word arrives once and in order, and the
+// test requires VC0 rollbacks that met a VC0 grant.
+task automatic test_rollback_take(input int unsigned rounds);
+  sdl_tb_rand rng = new(seed, 32'hB0C7);
+  int unsigned lane;
+  int unsigned delay;
+  lane_fault_e kind;
+  logic [NL-1:0] remaining;
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  for (int e = 0; e < ENDS; e++) begin
+    for (int v = 0; v < 2; v++) begin
+      source_enable[e][v] = 1;
+      source_min_bytes[e][v] = 1;
+      source_max_bytes[e][v] = 64;
+      source_gap[e][v] = 0;
+      source_tuser[e][v] = 10;
+      source_empty_last[e][v] = 20;
+      sink_ready[1-e][v] = 100;
+    end
+  end
+  cycles(3_000);
+
+  for (int round = 0; round < rounds; round++) begin
+    lane = rng.below(NL);
+    kind = round % 2 == 0 ? FAULT_LOS : FAULT_STUCK;
+    delay = rng.below(2 * MAX_FRAME_CYCLES);
+    remaining = ALL_LANES & ~(NL'(1) << lane);
+    wait_vc_frame(0);
+    cycles(delay);
+    #(CLOCK_PERIOD_PS * 0.4);
+    lane_fault(kind, 1, lane, 1);
+    wait_masks(remaining, 5_000, $sformatf("round %0d, lane %0d failed", round, lane));
+    lane_fault(kind, 1, lane, 0);
+    wait_masks(ALL_LANES, 60_000, $sformatf("round %0d, lane %0d restored", round, lane));
+    tb_note($sformatf(
+            "round %0d: %0d rollbacks, %0d met the next vc0 SDF, %0d takes on a rollback",
+            round,
+            rollback_count,
+            rollback_cases[0],
+            rollback_takes
+            ));
+  end
+  check_progress(3_000, "after the last rejoin");
+  tb_note($sformatf(
+          "%0d rollbacks, met the next SDF of their VC: vc0 %0d, vc1 %0d, takes on a rollback %0d",
+          rollback_count,
+          rollback_cases[0],
+          rollback_cases[1],
+          rollback_takes
+          ));
+  if (rollback_cases[0] == 0) tb_error("no rollback of vc0 met the next vc0 SDF");
+  drain(200_000);
+endtask
+
+// NACK REPEATS ACROSS A MASK CHANGE
+// End A's receiver is put in a retry episode, and every NACK that A sends is rewritten on
+// the cable into a NACK of B's own polarity, which B ignores. B therefore goes on with
+// old-polarity frames, and A repeats its NACK at each of their ENDs. A lane from A to B
+// then loses its signal at B, B drops it and sends lane layer words on it, and A's
+// transmit mask changes while B's stream still reaches A on the other lanes. The wire monitor checks the spacing
+// of A's NACK words across the change, and the test requires NACK repeats close around a
+// mask change.
+task automatic test_nack_mask_change(input int unsigned rounds);
+  sdl_tb_rand rng = new(seed, 32'hAC16);
+  bit placed;
+  logic [7:0] low;
+  int unsigned lane;
+  int unsigned nacks_before;
+  int unsigned across_before;
+  logic [NL-1:0] remaining;
+  power_up(20);
+  wait_link_up(50_000, "reset");
+  wait_masks(ALL_LANES, 20_000, "reset");
+  set_retry_bucket();
+  retry_traffic(64, 60, 100);
+  cycles(3_000);
+
+  for (int round = 0; round < rounds; round++) begin
+    lane = rng.below(NL);
+    remaining = ALL_LANES & ~(NL'(1) << lane);
+    nacks_before = u_link_a.nack_words;
+    across_before = u_link_a.nack_across_mask;
+
+    // NACKs of A lost on the cable
+    low = {u_link_b.last_polarity, 7'(rng.below(128))};
+    for (int l = 0; l < NL; l++) begin
+      cable_replace_type[0][l] = CW_CHAR_NACK;
+      cable_replace_param[0][l] = {word_crc8({low, CW_CHAR_NACK}), low};
+      cable_replace_requests[0][l] = cable_replaced[0][l] + 1_000_000;
+    end
+    aim_flip(1, AIM_DATA_WORD, 1 + rng.below(8), rng.below(4), rng.below(10), 1, 0, 0, placed);
+    cycles(100 + rng.below(4 * MAX_FRAME_CYCLES));
+    #(CLOCK_PERIOD_PS * 0.4);
+    lane_fault(FAULT_LOS, 0, lane, 1);
+    cycles(600);
+
+    // the next NACK reaches B and ends the episode
+    for (int l = 0; l < NL; l++) cable_replace_requests[0][l] = 0;
+    cycles(2);
+    for (int l = 0; l < NL; l++) begin
+      cable_replace_requests[0][l] = cable_replaced[0][l];
+      cable_replace_type[0][l] = '0;
+    end
+    wait_masks(remaining, 5_000, $sformatf("round %0d, lane %0d lost", round, lane));
+    lane_fault(FAULT_LOS, 0, lane, 0);
+    wait_masks(ALL_LANES, 60_000, $sformatf("round %0d, lane %0d restored", round, lane));
+    tb_note($sformatf(
+            "round %0d: %0d NACK words from end a, %0d repeats across a mask change",
+            round,
+            u_link_a.nack_words - nacks_before,
+            u_link_a.nack_across_mask - across_before
+            ));
+  end
+  check_progress(3_000, "after the last rejoin");
+  tb_note($sformatf("end a: %s", u_link_a.nack_summary()));
+  if (u_link_a.nack_across_mask == 0) tb_error("no NACK repeat met a mask change");
+  if (u_link_a.nack_spacing_faults != 0)
+    tb_error($sformatf("%0d NACK words of end a too close", u_link_a.nack_spacing_faults));
+  drain(200_000);
+endtask
+
 // Lanes are pulled in both directions one after another down to a single lane, then all
 // are plugged back in. Each loss may cost one episode per direction, a rejoin none.
 task automatic test_degrade();
@@ -1484,6 +1672,11 @@ task automatic run_lane_test(output bit found);
       test_lane_loss(kind, plusarg_or("DIRECTION", 0), plusarg_or("LANE", 0) % NL);
     end
     "degrade": test_degrade();
+    "lane_loss_take": begin
+      set_cables(plusarg_or("CABLE", 2));
+      test_rollback_take(plusarg_or("ROUNDS", 24));
+    end
+    "nack_mask_change": test_nack_mask_change(plusarg_or("ROUNDS", 40));
     "standby": test_standby(plusarg_or("LANE", 1) % NL);
     "lane_rejoin": test_lane_rejoin(NL'(plusarg_or("LANES_OFF", 1 << (NL - 1))));
     "align_empty": test_align_empty(NL'(plusarg_or("ALIGN_LANES", (1 << NL) - 1)));

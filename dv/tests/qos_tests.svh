@@ -85,7 +85,8 @@ endtask
 // SHARES
 // Every VC at one priority and saturated. Over 10,000 new data frames each VC's share of
 // the payload words must be within 2 % of its reservation, relative.
-task automatic test_share(input bit external_slots);
+task automatic test_share(input bit external_slots, input bit random_reservation = 0);
+  sdl_tb_rand rng = new(seed, 32'hC0A5);
   int unsigned reservation[MAX_VCS];
   longint unsigned words[MAX_VCS];
   longint unsigned frame_count[MAX_VCS];
@@ -95,6 +96,11 @@ task automatic test_share(input bit external_slots);
   real target;
   if (NV == 8) reservation = '{64, 48, 40, 32, 24, 20, 16, 12};
   else reservation = '{160, 96, 0, 0, 0, 0, 0, 0};
+  // Two VCs split the link at a reservation drawn from the seed.
+  if (random_reservation && NV == 2) begin
+    reservation[0] = 48 + rng.below(161);
+    reservation[1] = 256 - reservation[0];
+  end
   wait_link_up(50_000, "reset");
   for (int v = 0; v < NV; v++) set_qos(0, v, 0, reservation[v]);
   if (external_slots) begin
@@ -399,8 +405,8 @@ task automatic test_slot_timer();
     // the sweep adds one more cycle, so offsets skipped on one pass are met on another.
     qos_write(0, REG_SLOT_PERIOD, 32'(period));
     while (u_arbiter_a.boundary_slot[$] % 2 == 1) cycles(1);
-    qos_write(0, REG_SLOT_PERIOD, 32'(period + (OFFSET_STEP * round + round / SWEEP_STEPS) %
-                                        SWEEP_CYCLES));
+    qos_write(0, REG_SLOT_PERIOD,
+              32'(period + (OFFSET_STEP * round + round / SWEEP_STEPS) % SWEEP_CYCLES));
 
   end
   tb_note($sformatf("SLOT_STATUS checked %0d times", checked));
@@ -454,6 +460,147 @@ task automatic test_priority(input bit external_slots);
   if (u_arbiter_a.frames_per_vc[NV-1] == 0) tb_error("the lowest level never sent a frame");
   report_arbiters();
   open_all_slots();
+  drain(200_000);
+endtask
+
+// SATURATED TOP LEVEL
+// Every VC of end A is fed with 600-byte packets and the far end drains at once. The VC at
+// the top level is left out of every slot until its TX buffer is full, and then every slot
+// is opened. Its source runs a little slower than the link, so the words ready fall from a
+// full buffer through every count down to a few. A frame is judged when the top VC was
+// allowed in every slot and had at least 64 words ready in every state cycle that may
+// have decided it: it must go to the top VC and carry 64 words. Credit is ample, because
+// the far end returns it at once and its buffer is twice the TX buffer.
+localparam int unsigned TOP_VC = NV > 2 ? 3 : 1;
+localparam int unsigned TOP_ROUNDS = 6;
+localparam int unsigned TOP_MIN_CHECKED = 60;
+localparam int unsigned TOP_GAP = BUILD_SMALL ? 55 : 25;  // source idle percent of the top VC
+localparam int unsigned TOP_RUN_CYCLES = BUILD_SMALL ? 4_000 : 1_500;
+localparam int unsigned TOP_HISTORY = 512;  // depth of the model's accepted_at history
+localparam int unsigned TOP_STATE_EARLY = 66;  // earliest state cycle before the SDF decode
+
+bit top_scanning = 0;
+int unsigned top_checked = 0;
+int unsigned top_lost = 0;
+int unsigned top_short = 0;
+int unsigned top_lost_to[MAX_VCS];
+
+function automatic bit top_allowed_throughout(input longint unsigned start);
+  for (longint unsigned t = start - TOP_STATE_EARLY; t <= start; t++)
+  if (!u_arbiter_a.slot_allows(TOP_VC, t, 1)) return 0;
+  return 1;
+endfunction
+
+// Frames on end A's wire, judged as they close. Words ready in a state cycle are at least
+// the words accepted before the earliest one less every top VC word of earlier frames.
+task automatic top_scan();
+  int unsigned next = u_arbiter_a.frames.size();
+  longint unsigned top_sent = u_arbiter_a.sent[TOP_VC];
+  longint ready_low;
+  longint unsigned start;
+  int unsigned vc;
+  int unsigned words;
+  while (top_scanning) begin
+    cycles(1);
+    while (next < u_arbiter_a.frames.size()) begin
+      start = u_arbiter_a.frames[next].start;
+      vc = u_arbiter_a.frames[next].vc;
+      words = u_arbiter_a.frames[next].words;
+      next++;
+      if (u_arbiter_a.cycle - start + TOP_STATE_EARLY + 2 < TOP_HISTORY && top_allowed_throughout(
+              start
+          )) begin
+        ready_low = longint'(u_arbiter_a.accepted_at[(start-TOP_STATE_EARLY-2)%TOP_HISTORY][TOP_VC]) -
+            longint'(top_sent);
+        if (ready_low >= MAX_FRAME_WORDS) begin
+          top_checked++;
+          if (vc != TOP_VC) begin
+            top_lost++;
+            top_lost_to[vc]++;
+            if (top_lost <= 5)
+              tb_error($sformatf(
+                       "frame from cycle %0d went to vc%0d (%0d words) while vc%0d had %0d words ready",
+                       start,
+                       vc,
+                       words,
+                       TOP_VC,
+                       ready_low
+                       ));
+          end else if (words != MAX_FRAME_WORDS) begin
+            top_short++;
+            if (top_short <= 5)
+              tb_error($sformatf(
+                       "frame from cycle %0d of vc%0d has %0d words with %0d ready, expected %0d",
+                       start,
+                       TOP_VC,
+                       words,
+                       ready_low,
+                       MAX_FRAME_WORDS
+                       ));
+          end
+        end
+      end
+      if (vc == TOP_VC) top_sent += words;
+    end
+  end
+endtask
+
+task automatic test_top_priority();
+  int unsigned level[MAX_VCS];
+  logic [MAX_VCS-1:0] all;
+  all = MAX_VCS'((1 << NV) - 1);
+  if (NV == 8) level = '{1, 0, 2, 5, 1, 0, 2, 1};
+  else level = '{5, 7, 0, 0, 0, 0, 0, 0};
+  foreach (top_lost_to[v]) top_lost_to[v] = 0;
+  wait_link_up(50_000, "reset");
+  for (int v = 0; v < NV; v++) begin
+    set_qos(0, v, level[v], 256 / NV);
+    source_enable[0][v] = 1;
+    source_min_bytes[0][v] = 600;
+    source_max_bytes[0][v] = 600;
+    source_gap[0][v] = v == TOP_VC ? TOP_GAP : 0;
+    source_tuser[0][v] = 0;
+    source_empty_last[0][v] = 0;
+    sink_ready[1][v] = 100;
+  end
+  cycles(3_000);
+  top_scanning = 1;
+  fork
+    top_scan();
+  join_none
+
+  for (int round = 0; round < TOP_ROUNDS; round++) begin
+    for (int s = 0; s < SLOTS; s++)
+    qos_write(0, REG_SLOT_MASK + 12'(4 * s), 32'(all & ~(1 << TOP_VC)));
+    cycles(3 * FRAME_CYCLES);
+    open_all_slots();
+    cycles(TOP_RUN_CYCLES);
+    tb_note(
+        $sformatf(
+        "round %0d: %0d frames judged, %0d lost, %0d short", round, top_checked, top_lost, top_short
+        ));
+  end
+  top_scanning = 0;
+  cycles(2);
+
+  for (int v = 0; v < NV; v++)
+    if (top_lost_to[v] != 0)
+      tb_note($sformatf("vc%0d took %0d of the judged frames", v, top_lost_to[v]));
+  tb_note($sformatf(
+          "top level vc%0d: %0d frames judged, %0d went to other VCs, %0d shorter than %0d words",
+          TOP_VC,
+          top_checked,
+          top_lost,
+          top_short,
+          MAX_FRAME_WORDS
+          ));
+  if (top_checked < TOP_MIN_CHECKED)
+    tb_error($sformatf("only %0d frames judged, at least %0d needed", top_checked, TOP_MIN_CHECKED
+             ));
+  if (top_lost != 0 || top_short != 0)
+    tb_error($sformatf("%0d frames lost and %0d cut short of %0d", top_lost, top_short, top_checked
+             ));
+  report_arbiters();
   drain(200_000);
 endtask
 
@@ -558,6 +705,14 @@ task automatic run_qos_test(output bit found);
     "qos_share": begin
       power_up(20);
       test_share(0);
+    end
+    "qos_share_random": begin
+      power_up(20);
+      test_share(0, 1);
+    end
+    "qos_top_priority": begin
+      power_up(20);
+      test_top_priority();
     end
     "qos_share_100m": begin
       set_cables(CABLE_100M_CYCLES);
