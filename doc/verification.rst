@@ -354,16 +354,16 @@ carrying link words. Settings come from plusargs, listed with each test.
        stays up and carries traffic, and the lane rejoins after the fault. The episodes
        are printed, not checked, because the lane delivers error words until its
        bucket overflows
-   * - ``lane_loss_take`` (``+ROUNDS``, 24 unless set, ``+CABLE``, 2 cycles unless set)
-     - a short cable, so few frames are unacknowledged when the mask changes. VC0 and VC1
-       of both ends saturated with packets of 1 to 64 bytes, VC0 at its reset
-       level of 7. In each round a random lane from B to A fails by loss of signal or by
-       constant zeros (alternating) at a random delay of up to two frame times after a
-       first transmission of VC0 is seen in its payload on A's wire, so A's transmit mask
-       changes while VC0 frames are under way. The lane then rejoins
+   * - ``lane_loss_take`` (``+ROUNDS``, 48 unless set, ``+CABLE``, 2 cycles unless set)
+     - a short cable. VC0 and VC1 of both ends saturated with packets of 1 to 64 bytes,
+       VC0 at its reset level of 7. In each round end A's sources pause for 400 cycles, so
+       every frame of A is acknowledged, and a random lane from B to A fails by loss of
+       signal or by constant zeros (alternating) at an offset of -24 to 143 cycles from the
+       restart of A's sources, so A's mask change meets the first VC0 frame after the
+       pause. The lane then rejoins
      - nothing lost, duplicated or reordered, both masks follow each loss and rejoin, and
        the count of end A's VC0 rollbacks followed by the SDF of the next VC0 frame within
-       three cycles is above zero. These are seen on the ports between ``sdl_rtx`` and
+       eight cycles is above zero. These are seen on the ports between ``sdl_rtx`` and
        ``sdl_vcb`` (``txb_rollback_valid``, ``grant``, ``grant_take``). A take from the VC
        being rolled back in the rollback cycle fails every test that runs
    * - ``nack_mask_change`` (``+ROUNDS``, 40 unless set)

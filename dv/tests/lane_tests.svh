@@ -433,9 +433,9 @@ endtask
 // A mask change that drops a first transmission rolls its words back in the next cycle.
 // End A's rollbacks are watched on the ports between sdl_rtx and the VC buffers, as the
 // unit documents name them. A case is a rollback whose VC has its next frame's SDF loaded
-// (grant_take) in the rollback cycle or in the two after it. A take from the VC being
+// (grant_take) in the rollback cycle or in the seven after it. A take from the VC being
 // rolled back in the rollback cycle, which the VC buffer does not allow, is an error.
-localparam int unsigned ROLLBACK_WINDOW = 3;
+localparam int unsigned ROLLBACK_WINDOW = 8;
 int unsigned rollback_cases[MAX_VCS];
 int unsigned rollback_count = 0;
 int unsigned rollback_takes = 0;
@@ -475,31 +475,21 @@ always @(posedge clk_a) begin
 end
 `endif
 
-// Waits until end A has a first transmission of the VC open with payload words on its wire.
-task automatic wait_vc_frame(input int unsigned vc);
-  int unsigned waited = 0;
-  forever begin
-    @(posedge clk_a);
-    if (int'(u_link_a.open_kind) == 1 && u_link_a.open_param[10:8] == 3'(vc) &&
-        !u_link_a.open_resent && u_link_a.open_words >= 1)
-      return;
-    if (++waited == 50_000) begin
-      tb_error($sformatf("no frame of vc%0d in progress on the wire of end a", vc));
-      return;
-    end
-  end
-endtask
-
 // VC0 and VC1 of both ends are saturated with short packets, and VC0 keeps its reset level
-// of 7. A lane from B to A fails, by loss of signal or by constant zeros with its clock
-// running, at a delay swept after a VC0 frame is seen on A's wire, so A drops the lane from
-// its transmit mask while VC0 frames are in progress. The lane then rejoins, which changes
-// the mask again. The scoreboard checks that every word arrives once and in order, and the
-// test requires VC0 rollbacks that met a VC0 grant.
+// of 7. End A's sources stop in each round until every frame of A is acknowledged, and a
+// lane from B to A fails, by loss of signal or by constant zeros with its clock running, at
+// an offset swept against the restart of A's VC0 source. The mask change then meets the
+// first VC0 frame after the pause with nothing to resend, so the next VC0 frame can start
+// in the rollback cycle. The lane rejoins before the next round. The scoreboard checks that
+// every word arrives once and in order, and the test requires rollbacks that met the next
+// VC0 SDF.
+localparam int ROLLBACK_EARLIEST = -24;  // cycles from the fault to the source restart
+localparam int unsigned ROLLBACK_SPAN = 168;
+
 task automatic test_rollback_take(input int unsigned rounds);
   sdl_tb_rand rng = new(seed, 32'hB0C7);
   int unsigned lane;
-  int unsigned delay;
+  int offset;
   lane_fault_e kind;
   logic [NL-1:0] remaining;
   power_up(20);
@@ -521,18 +511,27 @@ task automatic test_rollback_take(input int unsigned rounds);
   for (int round = 0; round < rounds; round++) begin
     lane = rng.below(NL);
     kind = round % 2 == 0 ? FAULT_LOS : FAULT_STUCK;
-    delay = rng.below(2 * MAX_FRAME_CYCLES);
+    offset = ROLLBACK_EARLIEST + int'((7 * round + rng.below(7)) % ROLLBACK_SPAN);
     remaining = ALL_LANES & ~(NL'(1) << lane);
-    wait_vc_frame(0);
-    cycles(delay);
+    for (int v = 0; v < 2; v++) source_enable[0][v] = 0;
+    cycles(400);
     #(CLOCK_PERIOD_PS * 0.4);
-    lane_fault(kind, 1, lane, 1);
+    if (offset < 0) begin
+      for (int v = 0; v < 2; v++) source_enable[0][v] = 1;
+      cycles(-offset);
+      lane_fault(kind, 1, lane, 1);
+    end else begin
+      lane_fault(kind, 1, lane, 1);
+      cycles(offset);
+      for (int v = 0; v < 2; v++) source_enable[0][v] = 1;
+    end
     wait_masks(remaining, 5_000, $sformatf("round %0d, lane %0d failed", round, lane));
     lane_fault(kind, 1, lane, 0);
     wait_masks(ALL_LANES, 60_000, $sformatf("round %0d, lane %0d restored", round, lane));
     tb_note($sformatf(
-            "round %0d: %0d rollbacks, %0d met the next vc0 SDF, %0d takes on a rollback",
+            "round %0d, offset %0d: %0d rollbacks, %0d met the next vc0 SDF, %0d takes on a rollback",
             round,
+            offset,
             rollback_count,
             rollback_cases[0],
             rollback_takes
@@ -1674,7 +1673,7 @@ task automatic run_lane_test(output bit found);
     "degrade": test_degrade();
     "lane_loss_take": begin
       set_cables(plusarg_or("CABLE", 2));
-      test_rollback_take(plusarg_or("ROUNDS", 24));
+      test_rollback_take(plusarg_or("ROUNDS", 48));
     end
     "nack_mask_change": test_nack_mask_change(plusarg_or("ROUNDS", 40));
     "standby": test_standby(plusarg_or("LANE", 1) % NL);

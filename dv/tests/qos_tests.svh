@@ -512,7 +512,7 @@ task automatic top_scan();
           )) begin
         ready_low = longint'(u_arbiter_a.accepted_at[(start-TOP_STATE_EARLY-2)%TOP_HISTORY][TOP_VC]) -
             longint'(top_sent);
-        if (ready_low >= MAX_FRAME_WORDS) begin
+        if (ready_low >= longint'(MAX_FRAME_WORDS)) begin
           top_checked++;
           if (vc != TOP_VC) begin
             top_lost++;
