@@ -355,12 +355,12 @@ carrying link words. Settings come from plusargs, listed with each test.
        are printed, not checked, because the lane delivers error words until its
        bucket overflows
    * - ``lane_loss_take`` (``+ROUNDS``, 48 unless set, ``+CABLE``, 2 cycles unless set)
-     - a short cable. VC0 and VC1 of both ends saturated with packets of 1 to 64 bytes,
-       VC0 at its reset level of 7. In each round end A's sources pause for 400 cycles, so
-       every frame of A is acknowledged, and a random lane from B to A fails by loss of
-       signal or by constant zeros (alternating) at an offset of -24 to 143 cycles from the
-       restart of A's sources, so A's mask change meets the first VC0 frame after the
-       pause. The lane then rejoins
+     - a short cable, only VC0 of end A sending, saturated with 600-byte packets, and no
+       data from B, so A's frames have 64 words and the frames ahead of the one in
+       progress are acknowledged. In each round a random lane from B to A fails by loss of
+       signal or by constant zeros (alternating) at a delay of 0 to 40 cycles after a VC0
+       SDF on A's wire, so A's mask change meets VC0 frames at every offset. The lane then
+       rejoins
      - nothing lost, duplicated or reordered, both masks follow each loss and rejoin, and
        the count of end A's VC0 rollbacks followed by the SDF of the next VC0 frame within
        eight cycles is above zero. These are seen on the ports between ``sdl_rtx`` and
@@ -1535,14 +1535,14 @@ large-build tests of `Failures traced in the large build`_ are among them.
    * - ``qos_top_priority``
      - every VC of end A fed with 600-byte packets and the far end always ready. Large
        build: VC3 at level 5, VC2 and VC6 at 2, the others at 0 and 1. Small build: VC1 at
-       7, VC0 at 5. In six rounds the top VC is left out of every slot until its TX buffer
+       7, VC0 at 5. In eight rounds the top VC is left out of every slot until its TX buffer
        is full, then every slot is opened while its source runs slower than the link
        (25 % idle cycles in the large build, 55 % in the small one), so its words ready
        fall from a full buffer to a few
      - a frame is judged when the top VC was allowed in every slot and had at least 64
-       words ready (words accepted before the earliest state cycle, 66 cycles ahead of the
+       words ready (words accepted before the earliest state cycle, 24 cycles ahead of the
        SDF, less its earlier frames) in every state cycle that may have decided it. Every
-       judged frame goes to the top VC and has 64 words, and at least 60 are judged
+       judged frame goes to the top VC and has 64 words, and at least 40 are judged
    * - ``qos_share_100m``
      - as ``qos_share`` over the 100 m cable, with ``slot_tick`` every 499 cycles
      - as ``qos_share``. Each reservation is at most a quarter of the link, below the

@@ -475,69 +475,72 @@ always @(posedge clk_a) begin
 end
 `endif
 
-// VC0 and VC1 of both ends are saturated with short packets, and VC0 keeps its reset level
-// of 7. End A's sources stop in each round until every frame of A is acknowledged, and a
-// lane from B to A fails, by loss of signal or by constant zeros with its clock running, at
-// an offset swept against the restart of A's VC0 source. The mask change then meets the
-// first VC0 frame after the pause with nothing to resend, so the next VC0 frame can start
-// in the rollback cycle. The lane rejoins before the next round. The scoreboard checks that
-// every word arrives once and in order, and the test requires rollbacks that met the next
-// VC0 SDF.
-localparam int ROLLBACK_EARLIEST = -24;  // cycles from the fault to the source restart
-localparam int unsigned ROLLBACK_SPAN = 168;
+// Only VC0 of end A sends, saturated with 600-byte packets, so its frames have 64 words, and
+// end B sends no data over the short cable, so the frames ahead of the one in progress are
+// acknowledged. A lane from B to A fails, by loss of signal or by constant zeros with its
+// clock running, at a delay swept after a VC0 SDF on A's wire, so A's mask change meets VC0
+// frames at every offset, late ones with nothing to resend. The lane rejoins before the next
+// round. The scoreboard checks that every word arrives once and in order, and the test
+// requires rollbacks that met the next VC0 SDF.
+task automatic wait_vc0_start();
+  int unsigned waited = 0;
+  longint unsigned seen = u_arbiter_a.last_start;
+  while (u_arbiter_a.last_start == seen || u_arbiter_a.last_start_vc != 0) begin
+    cycles(1);
+    if (++waited == 50_000) begin
+      tb_error("no vc0 frame started on the wire of end a");
+      return;
+    end
+  end
+endtask
 
 task automatic test_rollback_take(input int unsigned rounds);
   sdl_tb_rand rng = new(seed, 32'hB0C7);
   int unsigned lane;
-  int offset;
+  int unsigned delay;
   lane_fault_e kind;
   logic [NL-1:0] remaining;
   power_up(20);
   wait_link_up(50_000, "reset");
   wait_masks(ALL_LANES, 20_000, "reset");
-  for (int e = 0; e < ENDS; e++) begin
-    for (int v = 0; v < 2; v++) begin
-      source_enable[e][v] = 1;
-      source_min_bytes[e][v] = 1;
-      source_max_bytes[e][v] = 64;
-      source_gap[e][v] = 0;
-      source_tuser[e][v] = 10;
-      source_empty_last[e][v] = 20;
-      sink_ready[1-e][v] = 100;
-    end
-  end
+  source_enable[0][0] = 1;
+  source_min_bytes[0][0] = 600;
+  source_max_bytes[0][0] = 600;
+  source_gap[0][0] = 0;
+  source_tuser[0][0] = 10;
+  source_empty_last[0][0] = 20;
+  sink_ready[1][0] = 100;
   cycles(3_000);
 
   for (int round = 0; round < rounds; round++) begin
     lane = rng.below(NL);
     kind = round % 2 == 0 ? FAULT_LOS : FAULT_STUCK;
-    offset = ROLLBACK_EARLIEST + int'((7 * round + rng.below(7)) % ROLLBACK_SPAN);
+    delay = (3 * round + rng.below(3)) % (MAX_FRAME_CYCLES + 8);
     remaining = ALL_LANES & ~(NL'(1) << lane);
-    for (int v = 0; v < 2; v++) source_enable[0][v] = 0;
-    cycles(400);
+    wait_vc0_start();
+    cycles(delay);
     #(CLOCK_PERIOD_PS * 0.4);
-    if (offset < 0) begin
-      for (int v = 0; v < 2; v++) source_enable[0][v] = 1;
-      cycles(-offset);
-      lane_fault(kind, 1, lane, 1);
-    end else begin
-      lane_fault(kind, 1, lane, 1);
-      cycles(offset);
-      for (int v = 0; v < 2; v++) source_enable[0][v] = 1;
-    end
+    lane_fault(kind, 1, lane, 1);
     wait_masks(remaining, 5_000, $sformatf("round %0d, lane %0d failed", round, lane));
     lane_fault(kind, 1, lane, 0);
     wait_masks(ALL_LANES, 60_000, $sformatf("round %0d, lane %0d restored", round, lane));
     tb_note($sformatf(
-            "round %0d, offset %0d: %0d rollbacks, %0d met the next vc0 SDF, %0d takes on a rollback",
+            "round %0d, delay %0d: %0d rollbacks, %0d met the next vc0 SDF, %0d takes on a rollback",
             round,
-            offset,
+            delay,
             rollback_count,
             rollback_cases[0],
             rollback_takes
             ));
   end
-  check_progress(3_000, "after the last rejoin");
+  begin
+    int unsigned delivered_before = delivered(0);
+    cycles(3_000);
+    if (delivered(0) < delivered_before + 10)
+      tb_error($sformatf(
+               "a_to_b delivered %0d items after the last rejoin", delivered(0) - delivered_before
+               ));
+  end
   tb_note($sformatf(
           "%0d rollbacks, met the next SDF of their VC: vc0 %0d, vc1 %0d, takes on a rollback %0d",
           rollback_count,

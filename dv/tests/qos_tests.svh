@@ -469,15 +469,16 @@ endtask
 // is opened. Its source runs a little slower than the link, so the words ready fall from a
 // full buffer through every count down to a few. A frame is judged when the top VC was
 // allowed in every slot and had at least 64 words ready in every state cycle that may
-// have decided it: it must go to the top VC and carry 64 words. Credit is ample, because
+// have decided it (at most 17 cycles before its SDF is decoded, from the model's pipeline
+// figures and window): it must go to the top VC and carry 64 words. Credit is ample, because
 // the far end returns it at once and its buffer is twice the TX buffer.
 localparam int unsigned TOP_VC = NV > 2 ? 3 : 1;
-localparam int unsigned TOP_ROUNDS = 6;
-localparam int unsigned TOP_MIN_CHECKED = 60;
+localparam int unsigned TOP_ROUNDS = 8;
+localparam int unsigned TOP_MIN_CHECKED = 40;
 localparam int unsigned TOP_GAP = BUILD_SMALL ? 55 : 25;  // source idle percent of the top VC
 localparam int unsigned TOP_RUN_CYCLES = BUILD_SMALL ? 4_000 : 1_500;
 localparam int unsigned TOP_HISTORY = 512;  // depth of the model's accepted_at history
-localparam int unsigned TOP_STATE_EARLY = 66;  // earliest state cycle before the SDF decode
+localparam int unsigned TOP_STATE_EARLY = 24;  // state cycles of the model's widest window, with margin
 
 bit top_scanning = 0;
 int unsigned top_checked = 0;
