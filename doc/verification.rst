@@ -1538,9 +1538,10 @@ large-build tests of `Failures traced in the large build`_ are among them.
      - every VC of end A fed with 600-byte packets and the far end always ready. Large
        build: VC3 at level 5, VC2 and VC6 at 2, the others at 0 and 1. Small build: VC1 at
        7, VC0 at 5. In eight rounds the top VC is left out of every slot until its TX buffer
-       is full, then every slot is opened while its source runs slower than the link
-       (25 % idle cycles in the large build, 55 % in the small one), so its words ready
-       fall from a full buffer to a few
+       is full, then every slot is opened. In the large build its source then runs
+       slower than the link (25 % idle cycles), so its words ready fall from a full
+       buffer to a few. In the small build the source outruns the link and the 128-word
+       buffer stays full
      - a frame is judged when the top VC was allowed in every slot and had at least 64
        words ready (words accepted before the earliest state cycle, 24 cycles ahead of the
        SDF, less its earlier frames) in every state cycle that may have decided it. Every

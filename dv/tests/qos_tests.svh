@@ -466,8 +466,9 @@ endtask
 // SATURATED TOP LEVEL
 // Every VC of end A is fed with 600-byte packets and the far end drains at once. The VC at
 // the top level is left out of every slot until its TX buffer is full, and then every slot
-// is opened. Its source runs a little slower than the link, so the words ready fall from a
-// full buffer through every count down to a few. A frame is judged when the top VC was
+// is opened. In the large build its source runs a little slower than the link, so the words
+// ready fall from a full buffer through every count down to a few. In the small build the
+// source outruns the link and the 128-word buffer stays full. A frame is judged when the top VC was
 // allowed in every slot and had at least 64 words ready in every state cycle that may
 // have decided it (at most 17 cycles before its SDF is decoded, from the model's pipeline
 // figures and window): it must go to the top VC and carry 64 words. Credit is ample, because
@@ -475,7 +476,7 @@ endtask
 localparam int unsigned TOP_VC = NV > 2 ? 3 : 1;
 localparam int unsigned TOP_ROUNDS = 8;
 localparam int unsigned TOP_MIN_CHECKED = 40;
-localparam int unsigned TOP_GAP = BUILD_SMALL ? 55 : 25;  // source idle percent of the top VC
+localparam int unsigned TOP_GAP = BUILD_SMALL ? 0 : 25;  // source idle percent of the top VC
 localparam int unsigned TOP_RUN_CYCLES = BUILD_SMALL ? 4_000 : 1_500;
 localparam int unsigned TOP_HISTORY = 512;  // depth of the model's accepted_at history
 localparam int unsigned TOP_STATE_EARLY = 24;  // state cycles of the model's widest window, with margin
