@@ -255,9 +255,8 @@ test name and seed. A watchdog fails a test that runs past its cycle limit
        many retry episodes as bit flips
 
 A test that fails is listed in ``dv/tests/cases/known_fail.list`` (``known_fail_large.list``
-for the large build) with its reason. On the present RTL they hold ``qos_top_priority``
-(both builds), ``qos_share_random`` (small build), ``lane_loss_take`` and
-``nack_mask_change`` (large build).
+for the large build) with its reason. On the present RTL they hold ``qos_share_random`` (small
+build), ``qos_top_priority``, ``lane_loss_take`` and ``nack_mask_change`` (large build).
 
 Multi-lane tests
 ~~~~~~~~~~~~~~~~
