@@ -53,9 +53,9 @@ Not yet tested
   bound on credit follows the end's own ACK numbers. An arbiter that decides three cycles
   late is caught in the large build (mutant m35) but passes ``qos_priority`` and
   ``qos_priority_tick`` in the small build. Since the MAC counts each held word once, eight
-  cycles late in the small build (m36) passes ``qos_priority`` 41 as well, so ``make
-  mutants-ci`` reports m36 as a survivor. The ``sdl_mac`` unit tests ``basic`` 1,
-  ``random`` 9 and ``top_wins`` 27 of the small build fail on it. The limits of the check
+  cycles late in the small build (m36) passes ``qos_priority`` 41 as well, so the top-level
+  arbiter check of the small build catches no late arbiter. m36 is now caught by the
+  ``sdl_mac`` unit test ``top_wins`` 27 of the small build. The limits of the check
   are in :doc:`verification`, section Scheduler model and tests. With
   this model both lists passed in full with coverage in the ``.ci/run`` of commit
   ``c69338c`` (59 runs of the small build's list in ``make test-top`` and 105 of the large

@@ -1541,6 +1541,7 @@ build. End A's model checked 3,490 of 3,502 new data frames and rejected none. T
 patch on the RTL before that change was killed by the same test in the same runner. Run
 against the ``sdl_mac`` unit testbench of the small build in a scratch copy of the table,
 m36 was killed by ``basic`` 1, ``random`` 9 and ``top_wins`` 27, each by a test check.
+The row of m36 therefore names ``top_wins`` 27 of the small build.
 
 Tests
 ~~~~~
