@@ -77,7 +77,8 @@ Ports
    * - ``rx_rst_n[l]``
      - in
      - NL
-     - receive reset of lane ``l``, active low, asserted asynchronously
+     - receive reset of lane ``l``, active low, asserted asynchronously and held low for
+       the least time given in :doc:`specification`, section Clocks and resets
    * - ``rx_data[l]``
      - in
      - NL x 20
