@@ -9,10 +9,11 @@ set io_min 50
 
 # A unit's registers see the clock after its own clock tree, about 210 to 300 ps in sdl_rrx
 # and sdl_rtx after clock tree synthesis, while port delays are taken from the clock at the
-# port. Every arrival budget between two units is moved later by the same allowance, so a
-# register that drives a unit output has its clock tree within its budget, and the
-# receiving unit, whose capture registers are as late, loses nothing. Both sides move by
-# the same amount, so every connection still adds up to one period.
+# port. Every arrival budget between two units, the maximum and the minimum, is moved later
+# by the same allowance. A register that drives a unit output then has its clock tree
+# within its budget, and the receiving unit, whose capture registers are as late, loses
+# nothing. Both sides of a connection move by the same amount, so the maximum still adds up
+# to one period and the minimum still covers the hold time of the receiving unit.
 set unit_clock_allowance 300
 
 create_clock -name clk -period $clk_period [get_ports clk]
@@ -53,153 +54,155 @@ if {[llength $rx_data_ports] != 20 * $num_lanes || [llength $rx_rst_ports] != $n
 # or output delay of a unit port to clk, in ps, with 0 ps of wire between units.
 set unit_budgets {
   sdl_lane {
-    ctrl {input 752}
+    ctrl {input 765}
     dll_fresh {input 1520}
-    rx_err {output 1905}
-    rx_valid {output 2084}
-    rx_word {output 2488}
-    stat {output 2715}
-    tx_strobe {input 1023}
-    tx_word {input 2644}
+    rx_err {output 1837}
+    rx_valid {output 2078}
+    rx_word {output 2557}
+    stat {output 2702}
+    tx_strobe {input 1163}
+    tx_word {input 2707}
   }
   sdl_mlane {
     dll_fresh {output 1680}
-    dll_reset {output 2830}
-    dll_reset_next {output 746}
+    dll_reset {output 2851}
+    dll_reset_next {output 737}
     frame_accepted {input 1707}
-    frame_end_sent {output 1530}
-    lane_rx_err {input 1295}
-    lane_rx_valid {input 1116}
-    lane_rx_word {input 712}
-    lane_stat {input 485}
-    lane_tx_word {output 556}
-    link_restart {output 2674}
-    link_up {output 2969}
-    mask_change {output 2989}
-    rx_err {output 1929}
-    rx_valid {output 1890}
-    rx_words {output 2542}
-    stat {output 2419}
-    tx_frame_end {input 1261}
-    tx_ready {output 2717}
-    tx_strobe {output 2177}
-    tx_valid {input 985}
-    tx_words {input 841}
+    frame_end_sent {output 1545}
+    lane_rx_err {input 1363}
+    lane_rx_valid {input 1122}
+    lane_rx_word {input 643}
+    lane_stat {input 498}
+    lane_tx_word {output 493}
+    link_restart {output 2694}
+    link_up {output 2962}
+    mask_change {output 2987}
+    rx_err {output 1927}
+    rx_valid {output 1955}
+    rx_words {output 2563}
+    stat {output 2389}
+    tx_frame_end {input 1271}
+    tx_ready {output 2630}
+    tx_strobe {output 2037}
+    tx_valid {input 998}
+    tx_words {input 856}
   }
   sdl_rtx {
-    ack_req {input 688}
-    ack_rx {input 340}
-    ack_sent {output 1231}
-    bc_req {input 244}
-    bc_room {output 377}
-    bc_take {output 435}
-    bc_waiting {input 315}
-    dll_reset_next {input 2454}
+    ack_req {input 657}
+    ack_rx {input 336}
+    ack_sent {output 1152}
+    bc_req {input 252}
+    bc_room {output 379}
+    bc_take {output 438}
+    bc_waiting {input 305}
+    dll_reset_next {input 2463}
     ev {output 2736}
-    fct_req {input 433}
-    fct_take {output 726}
-    frame_done {output 2864}
-    frame_end_sent {input 1670}
-    full_rx {input 1922}
-    grant {input 498}
-    grant_take {output 1025}
-    link_up {input 231}
-    mask_change {input 211}
-    nack_rx {input 204}
+    fct_req {input 479}
+    fct_take {output 790}
+    frame_done {output 2862}
+    frame_end_sent {input 1655}
+    full_rx {input 1914}
+    grant {input 454}
+    grant_take {output 1178}
+    link_up {input 238}
+    mask_change {input 213}
+    nack_rx {input 205}
     refund {output 1519}
-    retry_free_words {output 2434}
+    retry_free_words {output 2430}
     slot_cut {input 1675}
-    slot_mask {input 276}
-    tx_frame_end {output 1939}
-    tx_ready {input 483}
-    tx_valid {output 2215}
-    tx_words {output 2359}
-    txb_avail {input 644}
-    txb_commit {output 2733}
-    txb_rollback_valid {output 2770}
+    slot_mask {input 300}
+    tx_frame_end {output 1929}
+    tx_ready {input 570}
+    tx_valid {output 2202}
+    tx_words {output 2344}
+    txb_avail {input 690}
+    txb_commit {output 2724}
+    txb_rollback_valid {output 2722}
     txb_rollback_vc {output 2755}
-    txb_take {output 941}
-    txb_vc {output 2954}
-    txb_words {input 1339}
+    txb_take {output 1016}
+    txb_vc {output 2961}
+    txb_words {input 1340}
   }
   sdl_rrx {
-    ack_req {output 2512}
-    ack_rx {output 2860}
-    ack_sent {input 1969}
-    bc_exit {input 955}
+    ack_req {output 2543}
+    ack_rx {output 2864}
+    ack_sent {input 2048}
+    bc_exit {input 872}
     bc_rx {output 2136}
-    dll_reset {input 370}
+    dll_reset {input 349}
     ev {output 2714}
-    fct_rx {output 2814}
+    fct_rx {output 2798}
     frame_accepted {output 1493}
-    full_rx {output 1278}
-    link_restart {input 526}
-    link_up {input 231}
-    nack_rx {output 2996}
-    rx_err {input 1271}
-    rx_valid {input 1310}
-    rx_words {input 658}
-    rxd_valid {output 2791}
-    rxd_vc {output 2771}
-    rxd_words {output 2273}
+    full_rx {output 1286}
+    link_restart {input 506}
+    link_up {input 238}
+    nack_rx {output 2995}
+    rx_err {input 1273}
+    rx_valid {input 1245}
+    rx_words {input 637}
+    rxd_valid {output 2814}
+    rxd_vc {output 2802}
+    rxd_words {output 2276}
   }
   sdl_mac {
-    credit {output 1909}
-    ctrl {input 436}
-    dll_reset {input 370}
-    fct_rx {input 386}
-    frame_done {input 336}
-    grant {output 2702}
-    grant_take {input 2175}
-    link_up {input 231}
+    credit {output 1886}
+    ctrl {input 441}
+    dll_reset {input 349}
+    fct_rx {input 402}
+    frame_done {input 338}
+    grant {output 2746}
+    grant_take {input 2022}
+    link_up {input 238}
     refund {input 1681}
-    retry_free_words {input 766}
+    retry_free_words {input 770}
     slot_cut {output 1525}
-    slot_mask {output 2924}
-    slot_read {input 2214}
-    slot_read_index {input 842}
+    slot_mask {output 2900}
+    slot_read {input 2137}
+    slot_read_index {input 833}
     slot_read_mask {output 1747}
-    slot_wr {input 982}
-    stat {output 1551}
-    txb_words_ready {input 335}
+    slot_wr {input 980}
+    stat {output 1342}
+    txb_take {input 2184}
+    txb_vc {input 239}
+    txb_words_ready {input 311}
   }
   sdl_vcb {
-    bc_exit {output 2245}
-    bc_req {output 2956}
-    bc_room {input 2823}
+    bc_exit {output 2328}
+    bc_req {output 2948}
+    bc_room {input 2821}
     bc_rx {input 1064}
-    bc_take {input 2765}
-    bc_waiting {output 2885}
-    dll_reset {input 370}
+    bc_take {input 2762}
+    bc_waiting {output 2895}
+    dll_reset {input 349}
     ev {output 2616}
-    fct_req {output 2767}
-    fct_take {input 2474}
-    link_up {input 231}
-    rxd_valid {input 409}
-    rxd_vc {input 429}
-    rxd_words {input 927}
-    txb_avail {output 2556}
-    txb_commit {input 467}
-    txb_rollback_valid {input 430}
+    fct_req {output 2721}
+    fct_take {input 2410}
+    link_up {input 238}
+    rxd_valid {input 386}
+    rxd_vc {input 398}
+    rxd_words {input 924}
+    txb_avail {output 2510}
+    txb_commit {input 476}
+    txb_rollback_valid {input 478}
     txb_rollback_vc {input 445}
-    txb_take {input 2259}
-    txb_vc {input 246}
-    txb_words {output 1861}
-    txb_words_ready {output 2865}
+    txb_take {input 2184}
+    txb_vc {input 239}
+    txb_words {output 1860}
+    txb_words_ready {output 2889}
   }
   sdl_mgmt {
-    credit {input 1291}
-    lane_ctrl {output 2448}
-    lane_stat {input 485}
-    link_stat {input 781}
-    mac_ctrl {output 2764}
-    mac_stat {input 1649}
+    credit {input 1314}
+    lane_ctrl {output 2435}
+    lane_stat {input 498}
+    link_stat {input 811}
+    mac_ctrl {output 2759}
+    mac_stat {input 1858}
     rrx_ev {input 486}
     rtx_ev {input 464}
-    slot_read {output 986}
-    slot_read_index {output 2358}
+    slot_read {output 1063}
+    slot_read_index {output 2367}
     slot_read_mask {input 1453}
-    slot_wr {output 2218}
+    slot_wr {output 2220}
     vcb_ev {input 584}
   }
 }
@@ -272,16 +275,18 @@ foreach port [all_outputs] {
 set_output_delay -max $io_max -clock clk $core_outputs
 set_output_delay -min 0 -clock clk $core_outputs
 
-# A unit input assumes the 50 ps minimum input delay, so a unit output that drives it must
-# hold its value that long after the clock edge. Its minimum output delay is -50 ps.
+# A unit input assumes the 50 ps minimum input delay plus the allowance, so a unit output
+# that drives it must hold its value that long after the clock edge, which is its minimum
+# output delay.
+set unit_min_arrival [expr {$io_min + $unit_clock_allowance}]
 dict for {name entry} $unit_ports {
   lassign $entry direction delay port
   if {$direction eq "input"} {
     set_input_delay -max [expr {$delay + $unit_clock_allowance}] -clock clk $port
-    set_input_delay -min $io_min -clock clk $port
+    set_input_delay -min $unit_min_arrival -clock clk $port
   } else {
     set_output_delay -max [expr {$delay - $unit_clock_allowance}] -clock clk $port
-    set_output_delay -min [expr {-$io_min}] -clock clk $port
+    set_output_delay -min [expr {-$unit_min_arrival}] -clock clk $port
   }
 }
 
