@@ -8,13 +8,15 @@ set io_max [expr {0.2 * $clk_period}]
 set io_min 50
 
 # A unit's registers see the clock after its own clock tree, about 210 to 300 ps in sdl_rrx
-# and sdl_rtx after clock tree synthesis, while port delays are taken from the clock at the
-# port. Every arrival budget between two units, the maximum and the minimum, is moved later
-# by the same allowance. A register that drives a unit output then has its clock tree
-# within its budget, and the receiving unit, whose capture registers are as late, loses
+# and sdl_rtx at the slow corner and about 120 ps in sdl_rrx at the fast corner, while port
+# delays are taken from the clock at the port. Every arrival budget between two units is
+# moved later by an allowance, the maximum by the slow-corner figure and the minimum by less
+# than the fast-corner one. A register that drives a unit output then has its clock tree
+# within its budget, and the receiving unit, whose capture registers are as late, gives up
 # nothing. Both sides of a connection move by the same amount, so the maximum still adds up
 # to one period and the minimum still covers the hold time of the receiving unit.
 set unit_clock_allowance 300
+set unit_clock_allowance_min 100
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
@@ -278,7 +280,7 @@ set_output_delay -min 0 -clock clk $core_outputs
 # A unit input assumes the 50 ps minimum input delay plus the allowance, so a unit output
 # that drives it must hold its value that long after the clock edge, which is its minimum
 # output delay.
-set unit_min_arrival [expr {$io_min + $unit_clock_allowance}]
+set unit_min_arrival [expr {$io_min + $unit_clock_allowance_min}]
 dict for {name entry} $unit_ports {
   lassign $entry direction delay port
   if {$direction eq "input"} {
@@ -366,14 +368,9 @@ if {[llength $eb_storage] > 0} {
 
 # RESETS
 # Resets assert asynchronously and are released by the two flip-flops of an sdl_reset_sync,
-# so the paths from the reset ports to the clear and preset pins of those flip-flops are not
-# timed. The path from the first flip-flop to the second, a clear driven by a register (the
-# receive reset of the elastic buffer's read side in sdl_lane) and the synchronized reset
-# are timed as usual.
+# which resolve a release that meets the clock edge, so the clear and preset pins of those
+# flip-flops are not timed. The path from the first flip-flop to the second and the
+# synchronized reset are timed as usual.
 if {[llength $reset_syncs] > 0} {
-  set reset_ports [get_ports -quiet {rst_n rx_rst_n*}]
-  if {[llength $reset_ports] == 0} {
-    error "constraint.sdc: no reset ports found"
-  }
-  set_false_path -from $reset_ports -to [cell_pins $reset_syncs {RESETN SETN}]
+  set_false_path -to [cell_pins $reset_syncs {RESETN SETN}]
 }
