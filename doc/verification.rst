@@ -951,7 +951,9 @@ Tests
        that list yet); end b's sink on VC1 never ready, end a
        sends VC1 packets of 252 bytes (64 words, one frame each) until b's RX buffer is
        full; then one FCT of VC0 from b is forged into 4 units of VC1, so end a sends one
-       frame beyond b's credit; then b's sink is released
+       frame beyond b's credit; then b's sink is released. End a's VC0 source, which keeps
+       the reset priority of 7 over VC1, is idle in 90 % of its cycles, so VC1 still wins
+       grants
      - end a sends exactly up to the forged credit and VC_CREDIT(1) reads 0; at end b
        CREDIT_VIOL(1) is 1 and every other CREDIT_VIOL is 0, CREDIT_VIOLATION is set and
        drives ``irq`` when enabled; end a has neither; no retry at either end; the packet

@@ -1274,12 +1274,14 @@ task automatic test_credit_violation();
   // VC0 traffic makes b return VC0 credit, and the next such FCT is forged. End a's arbiter
   // model stops here, because from the forged FCT on, end a holds credit on both VCs that
   // differs from what the far wire monitor decodes.
+  // VC0 keeps its reset priority of 7 over VC1, so its source idles in 90 % of the cycles.
+  // A busier source fills the link on its own and VC1 never wins a grant.
   arbiter_checks[0] = 0;
   arm_credit_boost(1, DONOR_VC, VIOLATION_VC, FORGED_UNITS);
   source_enable[0][DONOR_VC] = 1;
   source_min_bytes[0][DONOR_VC] = 1;
   source_max_bytes[0][DONOR_VC] = 200;
-  source_gap[0][DONOR_VC] = 30;
+  source_gap[0][DONOR_VC] = 90;
   sink_ready[1][DONOR_VC] = 100;
   for (waited = 0; !boost_done[1] && waited < 20_000; waited++) cycles(1);
   if (!boost_done[1]) begin
