@@ -67,3 +67,10 @@ export PRE_GLOBAL_ROUTE_TCL = $(SDL_ROOT)/syn/repair.tcl
 ifeq ($(SDL_BLOCK),sdl_rtx)
 export HOLD_SLACK_MARGIN = 20
 endif
+
+# Hold is repaired to 30 ps in sdl_lane, whose fast-corner clock tree is about 70 ps, below
+# the 150 ps minimum arrival of its outputs to other units. Repaired to zero, its status
+# outputs ended at -15.6 ps at the fast corner after detailed routing.
+ifeq ($(SDL_BLOCK),sdl_lane)
+export HOLD_SLACK_MARGIN = 30
+endif
