@@ -713,6 +713,11 @@ Both targets are measured on the wire and at the ports, in the large build.
   fills. In the retry phase, 40 rounds each provoke a NACK and offer four broadcasts at A
   timed to arrive about when the NACK does, with a varying lead. At least one round must
   have the resend cut a maximum frame after 48 or more payload words with four broadcasts
+  unacknowledged. A sends on VC1 to VC7 alone in this phase, saturated at one priority.
+  VC0 is left off because at its top priority a saturated VC0 runs at the far end's
+  credit, and its frames are then only as long as the credit that has come back since the
+  last one, so few of A's frames reach 64 words. Each round prints one line with the
+  aimed word, the lead, the payload words of the aborted frame and the broadcasts
   unacknowledged.
 - ``bc_latency_window`` offers broadcasts as fast as the ports take them over the 100 m
   cable, so the B window is full most of the time, and holds every accepted broadcast to

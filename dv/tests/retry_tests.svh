@@ -721,6 +721,7 @@ task automatic test_bc_latency();
   int unsigned late_rounds = 0;
   int unsigned unacked;
   int unsigned lead;
+  int unsigned word;
   bit placed;
   bit collecting;
   wait_link_up(50_000, "reset");
@@ -754,15 +755,19 @@ task automatic test_bc_latency();
   report_bc_latency("normal traffic", limit);
 
   // retry
+  // VC0 is left off at A. At its top priority and saturated it runs at the far end's
+  // credit, and its frames are then cut to the credit returned by each FCT.
   set_traffic(1, 2000, 0, 100);
   for (int v = 0; v < NV; v++) source_enable[1][v] = v == 0;
+  source_enable[0][0] = 0;
   source_gap[1][0] = 80;
   quiet = settle_quiet();
   cycles(3_000);
   for (int round = 0; round < 40; round++) begin
     nacks  = u_link_b.nack_words;
     aborts = u_link_a.abort_payload_words.size();
-    aim_flip(0, AIM_DATA_WORD, 1 + rng.below(64), rng.below(4), rng.below(10), 1, 0, 0, placed);
+    word   = 1 + rng.below(64);
+    aim_flip(0, AIM_DATA_WORD, word, rng.below(4), rng.below(10), 1, 0, 0, placed);
     if (!placed) continue;
     retry_expected[0]++;
     waited = 0;
@@ -782,6 +787,16 @@ task automatic test_bc_latency();
     if (u_link_a.abort_payload_words.size() > aborts) begin
       unacked = 7'(u_link_a.last_b - u_link_b.acked_b);
       if (u_link_a.abort_payload_words[aborts] >= 48 && unacked >= B_WINDOW) late_rounds++;
+      tb_note($sformatf(
+              "round %0d: word %0d, lead %0d, abort after %0d words, %0d unacknowledged",
+              round,
+              word,
+              lead,
+              u_link_a.abort_payload_words[aborts],
+              unacked
+              ));
+    end else begin
+      tb_note($sformatf("round %0d: word %0d, lead %0d, no abort", round, word, lead));
     end
     cycles(quiet);
     collect_bc_latency("retry", limit);
