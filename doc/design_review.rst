@@ -5,6 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 the requirements and the plan. They worked concrete cases through it and reported the
 faults they could show. A second reading of the plan against the requirements added
 cases R2-1 to R2-5, and a comparison of the specification with the receiver added R3-1.
+A review of the finished codec at its ports and of its constraint file added R4-1 to R4-7.
 The plan was fixed in each case as the table says.
 
 The last column names the test or run that covers each case and the make target that runs
@@ -187,6 +188,67 @@ listed in :doc:`known_issues`.
        was measured with this rule.
      - ``lost_nack`` (``make test-dll``) and ``retry_lost_nack`` (``make test-top``,
        ``make test-large``)
+   * - R4-1
+     - The MAC held a taken frame's whole length against its VC while ``txb_words_ready``
+       already fell as the words were taken, so a VC near the end of its frame looked
+       empty. A saturated top-priority VC lost every other frame in the small build and
+       sent short frames in the large build, and shares at one level missed their
+       reservations by up to 42 % in the small build.
+     - requirement miss
+     - The MAC counts each granted word once: untaken and taken counts per VC, fed by
+       ``txb_take`` and the frame reports (:doc:`mac`, Held words).
+     - ``qos_top_priority`` (``make test-large``), ``qos_share_random`` (``make
+       test-top``), ``top_wins`` (``make test-mac``)
+   * - R4-2
+     - After a mask change, the frame builder loaded the SDF of the VC being rolled back and
+       took its first payload word in the rollback cycle, which the VC buffer drops, so the
+       far port delivered a word twice and out of order (large build).
+     - data corruption
+     - No word is taken from a VC buffer in the cycle of a rollback (:doc:`rtx`).
+     - assertion ``a_no_take_on_rollback`` in ``sdl_rtx_frame``, ``lane_loss_take``
+       (``make test-large``), ``rollback_take`` (``make test-dll``)
+   * - R4-3
+     - The NACK gap was not restarted at a mask change, unlike the ACK and FULL gaps, so a
+       repeated NACK followed the previous one on the lanes 6 to 13 words later.
+     - rule violation
+     - The NACK gap restarts at a mask change and while ``link_up`` is low.
+     - NACK spacing check of the link monitor in every top-level test, ``nack_mask_change``
+       (``make test-large``, ``make test-dll``)
+   * - R4-4
+     - A small codec facing a large one stopped on its own assertions at the first FCT that
+       announced more than its own receive buffer, or an FCT of a VC it lacks.
+     - interoperability
+     - The assertions bound the credit by the 4095-word counter and let an FCT of an
+       unbuilt VC pass without changing any credit (:doc:`specification`, Builds).
+     - ``far_large`` (``make test-mac``, small build)
+   * - R4-5
+     - A far end that nests a new-polarity broadcast inside an old-polarity FCT frame across
+       a NACK ended the episode with the broadcast, and the FCT's END then counted as a
+       sequence error, a second episode for one error.
+     - rule violation
+     - The receiver keeps the stale polarities of the open frame and drops such an END
+       without an error (:doc:`specification`, Frames).
+     - ``nest_fct_retry``, ``nest_data_end_retry`` and ``nest_data_retry`` (``make
+       test-dll``), property ``p_held_end`` of ``rrx_ext`` (``make formal-deep``)
+   * - R4-6
+     - A lane's receive reset cleared the read side of its elastic buffer asynchronously,
+       while the core registers that load from it are reset by ``rst_n`` only, so a clear
+       near a clock edge could leave them with a mix of old and new bits.
+     - clock domain crossing
+     - The receive reset reaches the read side through ``sdl_sync`` on ``clk``, so it is
+       cleared and released at core clock edges (:doc:`specification`, Clocks and resets).
+     - ``t_rx_reset_phases`` (``make test-lane``), assertion ``a_rx_reset_reaches_read``
+   * - R4-7
+     - Every unit port had 640 ps of external delay, so a path across a unit boundary could
+       take up to 2,560 ps in each unit and the block layouts did not bound the codec. The
+       reset false path also cut the path between the two flip-flops of each reset
+       synchronizer, and the receive clocks were timed at 3200 ps instead of their fastest
+       rate.
+     - timing
+     - Unit port budgets that add up to one period on every connection, the reset
+       exception on the clear pins only, and receive clocks at 3199.68 ps
+       (:doc:`implementation`, Constraints).
+     - ``make synth-sdc-check``, ``make pnr`` of every block
 
 Every case that a simulation can show also has a cover point in the top-level testbench,
 named after its id (``dr1_align_error`` to ``dr10_credit_exhausted`` and
