@@ -254,4 +254,5 @@ Every case that a simulation can show also has a cover point in the top-level te
 named after its id (``dr1_align_error`` to ``dr10_credit_exhausted`` and
 ``r2_1_outage_after_fresh_link`` to ``r2_5_bc_during_idle_frame``), and ``make coverage``
 fails when one of them is never hit. DR-11 is a timing case and has none, and R3-1 shares
-the cover point ``lost_nack``.
+the cover point ``lost_nack``. R4-1 to R4-6 have no cover point of their own. Their tests
+count the case and fail when it did not occur, and R4-7 is a timing case.
