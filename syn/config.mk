@@ -68,9 +68,10 @@ ifeq ($(SDL_BLOCK),sdl_rtx)
 export HOLD_SLACK_MARGIN = 20
 endif
 
-# Hold is repaired to 30 ps in sdl_lane, whose fast-corner clock tree is about 70 ps, below
-# the 150 ps minimum arrival of its outputs to other units. Repaired to zero, its status
-# outputs ended at -15.6 ps at the fast corner after detailed routing.
-ifeq ($(SDL_BLOCK),sdl_lane)
+# Hold is repaired to 30 ps in sdl_lane and sdl_rrx, whose fast-corner clock trees are
+# below the 150 ps minimum arrival of their outputs to other units. Repaired to zero, the
+# outputs ended at -15.6 ps (sdl_lane) and -9.7 ps (sdl_rrx) at the fast corner after
+# detailed routing.
+ifneq ($(filter $(SDL_BLOCK),sdl_lane sdl_rrx),)
 export HOLD_SLACK_MARGIN = 30
 endif
