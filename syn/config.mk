@@ -68,10 +68,10 @@ ifeq ($(SDL_BLOCK),sdl_rtx)
 export HOLD_SLACK_MARGIN = 20
 endif
 
-# Hold is repaired to 30 ps in sdl_lane and sdl_rrx, whose fast-corner clock trees are
-# below the 150 ps minimum arrival of their outputs to other units. Repaired to zero, the
-# outputs ended at -15.6 ps (sdl_lane) and -9.7 ps (sdl_rrx) at the fast corner after
-# detailed routing.
-ifneq ($(filter $(SDL_BLOCK),sdl_lane sdl_rrx),)
+# Hold is repaired to 30 ps in the other blocks, whose fast-corner clock trees are below
+# the 150 ps minimum arrival of their outputs to other units. Repaired to zero, such outputs
+# ended at -15.6 ps (sdl_lane), -9.7 ps (sdl_rrx) and -6.7 ps (sdl_mgmt) at the fast corner
+# after detailed routing.
+ifneq ($(SDL_BLOCK),sdl_rtx)
 export HOLD_SLACK_MARGIN = 30
 endif
