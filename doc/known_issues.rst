@@ -20,27 +20,37 @@ are in the README and in :doc:`verification`.
   stood in front of a slot start reached 4 (6 in the small build) on ``c69338c``, against
   a worst case of one or two per VC, because the FCT generator cannot be driven that far
   from the ports.
-- Every block of the layout plan has passed ``make pnr`` on the present RTL, each in a run
-  of its own: ``sdl_lane`` (RTL of ``801aedb``) and ``sdl_rrx`` (RTL of ``eeba19e``), whose
-  files have not changed since in any line that synthesis reads, and ``sdl_mlane``,
-  ``sdl_rtx``, ``sdl_mac``, ``sdl_mgmt`` and the one-VC ``sdl_vcb`` (RTL of ``98edef6``).
-  ``sdl_vcb`` needs the hold repair cap raised to 40 %, and ``sdl_rtx`` passed at the
-  second attempt, with hold repaired to 20 ps (:doc:`implementation`, section Layout).
-  ``make pnr-all`` has not been run as a whole, because the seven runs one after another
-  took 6 h 38 min together (the run times in that section), so its table has been printed
-  per block only.
+- Layout with the constraint file of ``f2ba13c`` and the RTL of ``45ae453``
+  (:doc:`implementation`, section Layout): ``sdl_lane``, ``sdl_mlane``, ``sdl_rtx``,
+  ``sdl_rrx`` and ``sdl_mac`` pass ``make pnr``@@MGMT_KI@@. The one-VC ``sdl_vcb`` misses: every
+  net is routed with no router violation and setup passes at both corners (+102.7 ps and
+  +114.4 ps), but hold at the fast corner is -6.9 ps at the write data of a TX buffer
+  macro, because its run repaired hold to zero. It was not run again with the 30 ps hold
+  margin that ``syn/config.mk`` now sets for it, for lack of time, so no passing layout of
+  ``sdl_vcb`` exists for the present RTL and constraints. ``make pnr-all`` was not run as
+  one command.
+- The unit port budgets add up to one period on every connection between units, but they
+  leave out the wire between two blocks and the skew between their clock trees, and the
+  assembled codec has not been timed from the routed blocks. The budget table was written
+  from the RTL of ``45ae453`` and must be written again when the logic behind a unit port
+  changes, which nothing checks.
 - Only one seed of one test runs on a netlist (``traffic_short`` seed 19).
-  ``make gls JOBS=1`` passed as one command on commit ``4202070``, on the netlists that
-  ``make synth`` wrote from the RTL of ``98edef6``, in 29 minutes on one core. It needs
-  6.4 GB at its peak, most of it Verilator on the large build (:doc:`verification`,
-  section Gate-level simulation).
+  ``make -j2 gls-small gls-large JOBS=2`` passed on the netlists that ``make synth``
+  wrote from the RTL of ``45ae453``, in 14 minutes (:doc:`verification`, section
+  Gate-level simulation).
 - ``.ci/run`` took 2,226 s (37 minutes) on two cores, measured on a clean clone of commit
   ``0591804`` (``taskset -c 0,1``, ``nproc`` 2). That is over the half hour that the
   requirements aim at. The largest steps are ``make coverage`` (860 s), ``make
   mutants-ci`` (676 s) and ``make -j2 tbs`` (522 s), see :doc:`verification`, section
   Continuous integration. What remains is mostly the C++ compile of the testbenches, the
   large top-level list and the two mutant rows (m35, m36) that compile a whole top-level
-  testbench. The load on the rest of the machine moves the total by minutes.
+  testbench. The load on the rest of the machine moves the total by minutes. Since then
+  tests were added (``qos_top_priority``, ``qos_share_random``, ``lane_loss_take``,
+  ``nack_mask_change`` and five data link cases) and m36 moved to the ``sdl_mac`` unit
+  testbench. The two-core time was not measured again. The last run, on commit
+  ``1fbe190`` pinned to four cores (``taskset -c 0-3``) while block layouts used the
+  machine, took 997 s (``make coverage`` 448 s, ``make mutants-ci`` 290 s, ``make -j4
+  tbs`` 182 s).
 
 Not yet tested
 --------------
@@ -212,8 +222,8 @@ Weaknesses found by reasoning or by unit harnesses
   placement. With the clock tree allowance and ideal clocks, the unit port budgets leave
   +591 ps of it in ``sdl_rtx`` and -92 ps in ``sdl_mac``, and ``make
   synth-sdc-check-large`` shows -92.1 ps on ``sdl_mac``. The capture clock tree of
-  ``sdl_mac`` gives the 300 ps back after clock tree synthesis, so the block meets its
-  budget only if that tree is at least 92 ps late, which its layout has to show. The
+  ``sdl_mac`` gives the 300 ps back after clock tree synthesis, and the routed ``sdl_mac``
+  met its budgets with +132.2 ps of setup slack at the slow corner (``make pnr``). The
   ``nack_rx``, ``grant``, ``mask_change``, ``txb_avail`` and ``link_up`` registers reach the
   same counters through ``sdl_rtx`` across three units. The budgets hold every such path to
   one period (:doc:`implementation`, Constraints). In the earlier layout of ``sdl_rtx``

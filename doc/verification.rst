@@ -731,19 +731,19 @@ Both targets are measured on the wire and at the ports, in the large build.
      - Limit
      - Make target
    * - Retry, worst of the 66 frame positions
-     - 438 cycles after the END, error in payload word 64 and in the END
+     - 437 cycles after the END, error in payload word 64
      - 456 (359 + 33 + 64)
      - ``make test-large``
    * - Retry, worst of the 16 ALIGN and CC positions
-     - 437 cycles
+     - 436 cycles
      - 456
      - ``make test-large``
    * - Broadcast, normal traffic
-     - 12 cycles
+     - 13 cycles
      - 49
      - ``make test-large``
    * - Broadcast, during a retry
-     - 20 cycles
+     - 18 cycles
      - 49
      - ``make test-large``
    * - Broadcast, B window full
@@ -751,8 +751,8 @@ Both targets are measured on the wire and at the ports, in the large build.
      - 49
      - ``make test-large``
 
-The figures are from commit ``6559e58``, whose RTL is that of ``98edef6``. Each test ran
-alone with its seed from the list of ``make test-large``, on the binary of that target, and
+The figures are from the ``.ci/run`` of commit ``1fbe190``, whose RTL is that of
+``45ae453``, each test with its seed from the list of ``make test-large``, and
 ``retry_target`` measured all 82 retry positions. Every position is within its limit. The
 retry latency grows with the position of the error by about one frame time, because a
 later error sends the NACK later. With the B window full the port refuses further
@@ -1650,9 +1650,8 @@ cycle, so the frame seen there may already be one that the boundary cuts short.
 Results
 ~~~~~~~
 
-The figures are from commit ``6559e58``, whose RTL is that of ``98edef6``. Each test ran
-alone with its seed from the list of the make target in the table, on the binary of that
-target.
+The figures are from the ``.ci/run`` of commit ``1fbe190``, whose RTL is that of
+``45ae453``, each test with its seed from the list of the make target in the table.
 
 .. list-table::
    :header-rows: 1
@@ -1671,15 +1670,15 @@ target.
      - ``qos_share_100m`` (``make test-large``)
    * - slot VC start after the boundary, ``slot_tick``
      - 49 cycles
-     - 12 cycles over 141 boundaries
+     - 14 cycles over 148 boundaries
      - ``qos_slot_tick`` (``make test-large``)
    * - slot VC start after the boundary, internal timer
      - 49 cycles
-     - 17 cycles over 141 boundaries
+     - 16 cycles over 190 boundaries
      - ``qos_slot_timer`` (``make test-large``)
    * - slot VC start after the boundary, small build, ``slot_tick`` and internal timer
      - 148 cycles
-     - 58 and 64 cycles over 99 and 462 boundaries
+     - 52 and 60 cycles over 582 and 265 boundaries
      - ``qos_slot_tick`` and ``qos_slot_timer`` (``make test-top``)
    * - one VC alone over the 100 m cable
      - none (the specification gives about 11 Gb/s)
@@ -3120,6 +3119,17 @@ plan hit, and the mutant verdicts were those above. The same commit on six cores
 tests of the large list were ``qos_share`` (130 s), ``qos_share_100m`` (126 s),
 ``retry_target`` (108 s) and ``lane_ppm`` (53 s).
 
+Commit ``1fbe190`` adds the tests of the mended arbitration, rollback take, NACK spacing,
+receive reset and nested broadcasts, and moves m36 to the ``sdl_mac`` unit testbench. It
+was not run on two cores. On a clean clone with an empty home folder, pinned to four cores
+(``taskset -c 0-3``, so ``nproc`` reported 4) while block layouts ran on the machine, it
+passed in 997 s: ``make lint elab`` 11 s, ``make -j4 tbs`` 182 s, ``make coverage`` 448 s,
+``make synth-ram-check`` 6 s, ``make formal`` 60 s and ``make mutants-ci`` 290 s. Every
+test passed, 64 runs of the small top-level list and 114 of the large one, with 99.9 % of
+lines and 99.4 % of branches of ``rtl/`` and every cover point of the plan hit. 28 of the
+30 mutant rows were killed or shown equivalent, m09 and m24 survived as waived, and m29
+and m30 are proved outside the runner.
+
 Gate-level simulation
 ---------------------
 
@@ -3188,6 +3198,16 @@ unknown outputs, which shows that the check can fail.
 
 Results
 ~~~~~~~
+
+The present netlists were written by ``make synth SYN_CORES=1`` from the RTL of
+``45ae453`` (169,079 cells and 57 macros in the large build, 49,378 and 23 in the small
+one). ``make -j2 gls-small gls-large JOBS=2`` on them passed all four parts in 14 minutes,
+on a machine shared with block layouts. ``traffic_short`` seed 19 ran 5,502 cycles in the
+small build and 6,092 in the large one, with every packet and broadcast delivered and
+checked, and the reset check from X found no unknown output in 2,002 cycles in either
+build, while the run without reset found 20. The rest of this section describes the
+earlier run on the RTL of ``98edef6``, whose times and memory figures were not measured
+again.
 
 ``make synth SYN_CORES=1`` wrote both netlists on commit ``6559e58`` (RTL of ``98edef6``)
 in 12 minutes 8 seconds on one core, with the same cell, macro and slack figures as the

@@ -5,13 +5,13 @@ link-level retry and scheduled quality of service. It carries packets at up to 2
 over four 6.25 Gbaud lanes and is written in SystemVerilog for a 312.5 MHz core clock.
 
 This is version 1.0. The requirements' latency, retry, broadcast and QoS targets are met in
-the large build (see Measured results), every block of the layout plan passes layout at
-3200 ps (`sdl_vcb` with one VC), and the netlists of both builds pass the gate-level checks.
-`doc/known_issues.rst` lists what is not yet tested and the weaknesses that remain. None of
-them is a missing feature or a hang. The one case it lists in which data can be delivered
-wrongly needs four bit errors inside the type character of one start word, which the frame
-CRC does not cover. `.ci/run` takes longer than the half hour the requirements aim at on two
-cores.
+the large build (see Measured results). Layout of each block of the plan and the gate-level
+checks are reported below, with the constraint file whose unit port budgets add up to one
+clock period across every unit boundary. `doc/known_issues.rst` lists what is not yet
+tested and the weaknesses that remain. None of them is a missing feature or a hang. The one
+case it lists in which data can be delivered wrongly needs four bit errors inside the type
+character of one start word, which the frame CRC does not cover. `.ci/run` took longer than
+the half hour the requirements aim at on two cores when it was last measured there.
 
 ```
             +-------------------------------------- sdl_codec ---------------------------------------+
@@ -87,39 +87,42 @@ OpenROAD flow scripts for `make synth`, and rumur for `make model`.
 
 ## Measured results
 
-The targets are the requirements' figures, measured in the large build by the tests of `make test-large` on commit 6559e58, whose RTL is that of 98edef6. Each test ran alone with its seed from that target's list, on the binary it builds, and all passed.
+The targets are the requirements' figures, measured in the large build by the tests of `make test-large` in the `.ci/run` of commit 1fbe190, whose RTL is that of 45ae453. Every test of the list passed.
 
 | Figure | Measured | Target | Test |
 |---|---|---|---|
 | Latency, last byte accepted to first byte out, idle link, zero-length cable | 30.3 cycles | at most 48 | `latency` |
-| Retry, corrupted frame fully delivered after its END at the far `sdl_rrx`, 100 m cable | 438 cycles worst, 82 of 82 positions | 456 (round trip 359 + 33 + 64) | `retry_target` |
-| Broadcast, port acceptance to SBF at the PHY, normal traffic and during a retry | 12 and 20 cycles | 49 | `bc_latency` |
+| Retry, corrupted frame fully delivered after its END at the far `sdl_rrx`, 100 m cable | 437 cycles worst, 82 of 82 positions | 456 (round trip 359 + 33 + 64) | `retry_target` |
+| Broadcast, port acceptance to SBF at the PHY, normal traffic and during a retry | 13 and 18 cycles | 49 | `bc_latency` |
 | Broadcast, port offered every cycle so the B window fills | 14 cycles | 49 | `bc_latency_window` |
 | Share of each VC against its reservation, 10,000 frames, one priority | 0.16 % worst | 2 % | `qos_share`, `qos_share_100m` |
-| Slot start, slot boundary to SDF at the PHY, boundary inside a maximum frame | 12 cycles (`slot_tick`), 17 (timer) | 49 | `qos_slot_tick`, `qos_slot_timer` |
+| Slot start, slot boundary to SDF at the PHY, boundary inside a maximum frame | 14 cycles (`slot_tick`), 16 (timer) | 49 | `qos_slot_tick`, `qos_slot_timer` |
 | Payload throughput, four lanes, all VCs saturated, each direction | 18.14 Gb/s | | `throughput` |
 | One VC alone over the 100 m cable (credit-bound) | 13.17 Gb/s (13.19 in `qos_single_100m`) | | `throughput_100m`, `qos_single_100m` |
 
 | Figure | Large build | Small build | Measured by |
 |---|---|---|---|
-| Standard cells after synthesis | 166,911 | 47,847 | `make synth` |
+| Standard cells after synthesis | 169,079 | 49,378 | `make synth` |
 | Memory macros | 57 | 23 | `make synth` |
-| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1605 ps | +1878 ps | `make synth` |
-| Worst setup slack on `rx_clk`, same conditions | +2006 ps | +2121 ps | `make synth` |
+| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1517 ps | +1880 ps | `make synth` |
+| Worst setup slack on `rx_clk` at 3199.68 ps, same conditions | +1977 ps | +2086 ps | `make synth` |
 | Netlist leaves reset from X with every control output known (Icarus, platform cell models) | pass | pass | `make gls` (`gls-x-large`, `gls-x-small`) |
-| Top-level test `traffic_short` seed 19 with both codecs as netlists (Verilator, cells as their Liberty functions) | pass, 6,143 cycles | pass, 5,466 cycles | `make gls` (`gls-test-large`, `gls-test-small`) |
-| Layout of `sdl_lane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 5,497 of 5,497, 0, +1839 / +2242 ps, +4.0 / +17.5 ps | | `make pnr` |
-| Layout of `sdl_mlane` alone, same figures | 14,997 of 14,997, 0, +835 / +1451 ps, +31.5 / +20.6 ps | | `make pnr` |
-| Layout of `sdl_rtx` alone, same figures | 19,922 of 19,922, 0, +149 / +1127 ps, +81.6 / +13.2 ps | | `make pnr` |
-| Layout of `sdl_rrx` alone, same figures | 8,936 of 8,936, 0, +1446 / +2124 ps, +14.9 / +9.9 ps | | `make pnr` |
-| Layout of `sdl_mac` alone, same figures | 22,128 of 22,128, 0, +1388 / +2002 ps, +41.6 / +27.7 ps | | `make pnr` |
-| Layout of `sdl_mgmt` alone, same figures | 17,778 of 17,778, 0, +1579 / +1766 ps, +42.2 / +25.1 ps | | `make pnr` |
-| Layout of `sdl_vcb` (one VC, full-size buffers), same figures | 16,262 of 16,262, 0, +1340 / +1727 ps, +65.1 / +12.2 ps | | `make pnr` |
+| Top-level test `traffic_short` seed 19 with both codecs as netlists (Verilator, cells as their Liberty functions) | pass, 6,092 cycles | pass, 5,502 cycles | `make gls` (`gls-test-large`, `gls-test-small`) |
+| Layout of `sdl_lane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 5,663 of 5,663, 0, +141.7 / +173.3 ps, +39.4 / +13.3 ps, pass | | `make pnr` |
+| Layout of `sdl_mlane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 13,509 of 13,509, 0, +180.2 / +343.2 ps, +16.8 / +4.9 ps, pass | | `make pnr` |
+| Layout of `sdl_rtx` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 18,721 of 18,721, 0, +100.1 / +307.1 ps, +81.0 / +21.3 ps, pass | | `make pnr` |
+| Layout of `sdl_rrx` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 8,801 of 8,801, 0, +155.5 / +327.3 ps, +46.7 / +1.9 ps, pass | | `make pnr` |
+| Layout of `sdl_mac` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 23,965 of 23,965, 0, +132.2 / +400.8 ps, +42.2 / +0.2 ps, pass | | `make pnr` |
+| Layout of `sdl_vcb` (one VC, full-size buffers) alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 14,868 of 14,868, 0, +102.7 / +114.4 ps, +35.9 / -6.9 ps, fail | | `make pnr` |
+| Layout of `sdl_mgmt` alone | not finished | | `make pnr` |
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
-`sdl_rrx` input, measured in the same run. The synthesis and gate-level figures were taken from the RTL of commit 98edef6 (`make synth` ran on commit 6559e58 and `make gls` as one command on 4202070, whose RTL is the same, in 12 and 29 minutes on one core), the `sdl_lane` layout from
-801aedb, whose `sdl_lane` logic is unchanged since (only the guards of its assertions were touched), the `sdl_rrx` layout from eeba19e, whose `sdl_rrx` files are unchanged since, and the `sdl_mlane`, `sdl_rtx`, `sdl_vcb`, `sdl_mac` and `sdl_mgmt` layouts from the RTL of 98edef6. Each block is laid out alone, whole,
-because each is under 40,000 cells. The exception is `sdl_vcb`, which has about 84,000
-cells with eight VCs and is laid out with one VC and the large build's buffer sizes, set by
-`syn/config.mk` (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
+`sdl_rrx` input, measured in the same run. The synthesis figures are from `make synth` on
+the RTL of 45ae453. The gate-level figures are from `make gls` on those netlists
+(`make -j2 gls-small gls-large JOBS=2`, 14 minutes). The layouts are from `make pnr` on the RTL of 45ae453 with the constraint file of
+f2ba13c, one block at a time as the layout plan takes them, several side by side on one
+machine. Each block is laid out alone, whole, because each is under 40,000 cells. The
+exception is `sdl_vcb`, which has about 84,000 cells with eight VCs and is laid out with
+one VC and the large build's buffer sizes, set by `syn/config.mk` (see
+`doc/implementation.rst`). `doc/known_issues.rst` lists the
 failing tests and what is not yet built or tested.
