@@ -22,7 +22,7 @@ are in the README and in :doc:`verification`.
   from the ports.
 - Layout with the constraint file of ``f2ba13c`` and the RTL of ``45ae453``
   (:doc:`implementation`, section Layout): ``sdl_lane``, ``sdl_mlane``, ``sdl_rtx``,
-  ``sdl_rrx`` and ``sdl_mac`` pass ``make pnr``@@MGMT_KI@@. The one-VC ``sdl_vcb`` misses: every
+  ``sdl_rrx``, ``sdl_mac`` and ``sdl_mgmt`` pass ``make pnr``. The one-VC ``sdl_vcb`` misses: every
   net is routed with no router violation and setup passes at both corners (+102.7 ps and
   +114.4 ps), but hold at the fast corner is -6.9 ps at the write data of a TX buffer
   macro, because its run repaired hold to zero. It was not run again with the 30 ps hold

@@ -5,9 +5,10 @@ link-level retry and scheduled quality of service. It carries packets at up to 2
 over four 6.25 Gbaud lanes and is written in SystemVerilog for a 312.5 MHz core clock.
 
 This is version 1.0. The requirements' latency, retry, broadcast and QoS targets are met in
-the large build (see Measured results). Layout of each block of the plan and the gate-level
-checks are reported below, with the constraint file whose unit port budgets add up to one
-clock period across every unit boundary. `doc/known_issues.rst` lists what is not yet
+the large build (see Measured results). The gate-level checks pass on both netlists. Each
+block of the layout plan was laid out with a constraint file whose unit port budgets add up
+to one clock period across every unit boundary, and six of the seven pass `make pnr`. The one-VC `sdl_vcb` misses
+fast-corner hold by 6.9 ps in its only run with these constraints (see Measured results). `doc/known_issues.rst` lists what is not yet
 tested and the weaknesses that remain. None of them is a missing feature or a hang. The one
 case it lists in which data can be delivered wrongly needs four bit errors inside the type
 character of one start word, which the frame CRC does not cover. `.ci/run` took longer than
@@ -63,7 +64,7 @@ register header in `sw/sdl_lnk_regs.h`.
 
 The test command, which `.ci/run` calls with `N` set to the number of cores (`nproc`), is
 `make lint elab && make -jN tbs JOBS=N && make coverage && make synth-ram-check JOBS=N && make formal JOBS=N && make mutants-ci JOBS=N`.
-On two cores `.ci/run` took 37 minutes (2,226 s on commit `0591804`, measured step by step in `doc/verification.rst`, section Continuous integration), and on six cores 17 minutes (1,042 s).
+On four cores `.ci/run` took 17 minutes (997 s on commit 1fbe190, beside block layouts), and on two cores it took 37 minutes on commit 0591804, before the latest tests were added (both measured step by step in `doc/verification.rst`, section Continuous integration).
 
 | Target | What it runs |
 |---|---|
@@ -114,7 +115,7 @@ The targets are the requirements' figures, measured in the large build by the te
 | Layout of `sdl_rrx` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 8,801 of 8,801, 0, +155.5 / +327.3 ps, +46.7 / +1.9 ps, pass | | `make pnr` |
 | Layout of `sdl_mac` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 23,965 of 23,965, 0, +132.2 / +400.8 ps, +42.2 / +0.2 ps, pass | | `make pnr` |
 | Layout of `sdl_vcb` (one VC, full-size buffers) alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 14,868 of 14,868, 0, +102.7 / +114.4 ps, +35.9 / -6.9 ps, fail | | `make pnr` |
-| Layout of `sdl_mgmt` alone | not finished | | `make pnr` |
+| Layout of `sdl_mgmt` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 17,676 of 17,676, 0, +155.6 / +338.7 ps, +56.9 / +6.6 ps, pass | | `make pnr` |
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
 `sdl_rrx` input, measured in the same run. The synthesis figures are from `make synth` on
