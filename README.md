@@ -4,15 +4,17 @@ Sadalsuud-LNK is a multi-lane 8b/10b serial link codec with eight virtual channe
 link-level retry and scheduled quality of service. It carries packets at up to 20 Gb/s
 over four 6.25 Gbaud lanes and is written in SystemVerilog for a 312.5 MHz core clock.
 
-This is version 1.0. The requirements' latency, retry, broadcast and QoS targets are met in
-the large build (see Measured results). The gate-level checks pass on both netlists. Each
-block of the layout plan was laid out with a constraint file whose unit port budgets add up
-to one clock period across every unit boundary, and six of the seven pass `make pnr`. The one-VC `sdl_vcb` misses
-fast-corner hold by 6.9 ps in its only run with these constraints (see Measured results). `doc/known_issues.rst` lists what is not yet
-tested and the weaknesses that remain. None of them is a missing feature or a hang. The one
-case it lists in which data can be delivered wrongly needs four bit errors inside the type
-character of one start word, which the frame CRC does not cover. `.ci/run` took longer than
-the half hour the requirements aim at on two cores when it was last measured there.
+This is version 1.0 of the RTL. The requirements' latency, retry, broadcast and QoS targets
+are met in the large build (see Measured results), and the gate-level checks pass on both
+netlists. Layout sign-off is not complete: with a constraint file whose unit port budgets
+add up to one clock period across every unit boundary, six of the seven blocks of the
+layout plan pass `make pnr`, and the one-VC `sdl_vcb` misses fast-corner hold by 6.9 ps in
+its only run with these constraints. `doc/known_issues.rst` lists that miss, what is not
+yet tested and the weaknesses that remain. None of them is a missing feature or a hang.
+The one case it lists in which data can be delivered wrongly needs four bit errors inside
+the type character of one start word, which the frame CRC does not cover. `.ci/run` took
+longer than the half hour the requirements aim at on two cores when it was last measured
+there.
 
 ```
             +-------------------------------------- sdl_codec ---------------------------------------+
