@@ -197,6 +197,7 @@ module sdl_mac
   // reset adds no credit.
   logic [          NV-1:0][CREDIT_W-1:0] credit_q;
   logic [          NV-1:0][CREDIT_W-1:0] credit_next;
+  logic [          NV-1:0]               credit_clamp;  // credit_next held at CREDIT_MAX
   logic [       LEN_W-1:0]               refund_words;
   logic [CREDIT_SUM_W-1:0]               refund_open;
 
@@ -226,10 +227,12 @@ module sdl_mac
       if (take && 32'(grant.vc) == v) begin
         spent = CREDIT_SUM_W'(grant.len);
       end
+      credit_clamp[v] = 1'b0;
       if (spent >= gained) begin
         credit_next[v] = '0;
       end else if (gained - spent > CREDIT_SUM_W'(CREDIT_MAX)) begin
-        credit_next[v] = CREDIT_MAX;
+        credit_next[v]  = CREDIT_MAX;
+        credit_clamp[v] = 1'b1;
       end else begin
         credit_next[v] = CREDIT_W'(gained - spent);
       end
@@ -442,28 +445,9 @@ module sdl_mac
 
   // The far end announces at most 4095 words per VC, which the credit counter holds
   // without its clamp.
-  logic [NV-1:0] credit_clamped;
-
-  always_comb begin
-    for (int v = 0; v < NV; v++) begin
-      logic [CREDIT_SUM_W-1:0] total;
-      total = CREDIT_SUM_W'(credit_q[v]);
-      if (fct_rx.valid && 32'(fct_rx.vc) == v) begin
-        total = total + (CREDIT_SUM_W'(fct_rx.mult) << FCT_SHIFT);
-      end
-      if (refund_q.valid && 32'(refund_q.vc) == v) begin
-        total = total + CREDIT_SUM_W'(refund_words);
-      end
-      if (take && 32'(grant.vc) == v) begin
-        total = (total > CREDIT_SUM_W'(grant.len)) ? total - CREDIT_SUM_W'(grant.len) : '0;
-      end
-      credit_clamped[v] = total > CREDIT_SUM_W'(CREDIT_MAX);
-    end
-  end
-
   for (genvar v = 0; v < NV; v++) begin : g_credit
     a_credit_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) !credit_clamped[v])
+    assert property (@(posedge clk) disable iff (!rst_n) !credit_clamp[v])
     else $error("sdl_mac: credit of VC %0d above the 4095 words of its counter", v);
   end
 `endif
