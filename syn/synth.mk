@@ -107,7 +107,7 @@ BUDGET_NETLIST = $(SYN_DIR)/large-units/results/asap7/sdl_codec_large/base/1_2_y
 STA ?= sta
 BUDGET_SDC ?= syn/constraint.sdc
 
-.PHONY: synth-unit-budgets
+.PHONY: synth-unit-budgets synth-unit-budgets-check
 
 synth-unit-budgets:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
@@ -130,6 +130,15 @@ synth-unit-budgets:
 	python3 syn/unit_budgets.py --codec rtl/sdl_codec.sv --sdc $(BUDGET_SDC) \
 	  --summary $(BUDGET_DIR)/summary.txt $(BUDGET_DIR)/*.paths
 	@cat $(BUDGET_DIR)/summary.txt
+
+# The table of syn/constraint.sdc is written again into a copy and must come out the same.
+synth-unit-budgets-check:
+	@mkdir -p $(BUDGET_DIR)
+	cp syn/constraint.sdc $(BUDGET_DIR)/constraint.sdc
+	$(MAKE) --no-print-directory synth-unit-budgets BUDGET_SDC=$(BUDGET_DIR)/constraint.sdc
+	@diff syn/constraint.sdc $(BUDGET_DIR)/constraint.sdc \
+	  || (echo "synth-unit-budgets-check: the budget table is not that of the present netlist"; exit 1)
+	@echo "synth-unit-budgets-check: the budget table is current"
 
 # LAYOUT
 # The stock flow takes PNR_BLOCK alone from the same configuration and SDC, through routing
