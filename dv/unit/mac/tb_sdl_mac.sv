@@ -150,16 +150,20 @@ module tb_sdl_mac;
   mac_in_t in;
 
   // CONFIGURATION
-  task automatic configure();
-    int unsigned left;
+  // VC0 above the rest, bandwidth limits open, reservations left to the caller
+  function automatic void ctrl_defaults(input int unsigned vcs, input int unsigned under_time);
     ctrl = '0;
-    for (int v = 0; v < NV; v++) begin
+    for (int v = 0; v < vcs; v++) begin
       ctrl.priority_level[v] = (v == 0) ? 3'd7 : 3'd0;
-      ctrl.reservation[v] = 8'(256 / NV);
       ctrl.bw_max[v] = 16'h7FFF;
       ctrl.bw_min[v] = 16'h8000;
-      ctrl.under_time[v] = 16'(knobs.under_time);
+      ctrl.under_time[v] = 16'(under_time);
     end
+  endfunction
+
+  task automatic configure();
+    int unsigned left;
+    ctrl_defaults(NV, knobs.under_time);
     if (knobs.random_priority) begin
       for (int v = 0; v < NV; v++) ctrl.priority_level[v] = 3'(rand_below(8));
     end
@@ -209,6 +213,49 @@ module tb_sdl_mac;
       in.bw_min[v] = int'($signed(ctrl.bw_min[v]));
       in.under_time[v] = ctrl.under_time[v];
     end
+  endfunction
+
+  // every model input idle
+  function automatic void idle_inputs();
+    fill_inputs_from_ctrl();
+    in.fct_valid = 0;
+    in.fct_vc = 0;
+    in.fct_mult = 0;
+    in.grant_take = 0;
+    in.refund_valid = 0;
+    in.refund_vc = 0;
+    in.refund_words = 0;
+    in.done_valid = 0;
+    in.done_vc = 0;
+    in.done_words = 0;
+    in.dll_reset = 0;
+    in.link_up = 1;
+    in.slot_tick = 0;
+    in.slot_wr_valid = 0;
+    in.slot_wr_index = 0;
+    in.slot_wr_mask = '0;
+    in.take_words = 0;
+    in.take_vc = 0;
+    for (int v = 0; v < MAX_VCS; v++) in.words_ready[v] = 0;
+    in.retry_free = retry_total;
+  endfunction
+
+  // every DUT input idle
+  function automatic void idle_ports(input int unsigned retry_free);
+    fct_rx = '0;
+    txb_words_ready = '0;
+    retry_free_words = (LEN_W + 5)'(retry_free);
+    grant_take = 0;
+    txb_take = '0;
+    txb_vc = '0;
+    refund = '0;
+    frame_done = '0;
+    dll_reset = 0;
+    link_up = 1;
+    slot_tick = 0;
+    slot_wr = '0;
+    slot_read = 0;
+    slot_read_index = '0;
   endfunction
 
   // CHECK OUTPUTS AGAINST THE MODEL
@@ -261,28 +308,36 @@ module tb_sdl_mac;
   endtask
 
   // ONE CYCLE OF THE NEIGHBOURS
+  // frame_done for the frame in progress, acknowledged after a random delay
+  function automatic void report_done(input int unsigned words);
+    in.done_valid = 1;
+    in.done_vc = frame_vc;
+    in.done_words = words;
+    ack_at.push_back(cycle + 1 + rand_below(knobs.ack_delay_max));
+    ack_words.push_back(words);
+    frame_active = 0;
+  endfunction
+
+  // one FCT for a random part of the room that the far end has on a VC, in words
+  function automatic int unsigned send_fct(input int unsigned vc, input int unsigned room);
+    int unsigned mult;
+    if (room < FCT_UNIT_WORDS) return 0;
+    mult = room / FCT_UNIT_WORDS;
+    if (mult > FCT_MAX_MULT) mult = FCT_MAX_MULT;
+    mult = 1 + rand_below(mult);
+    in.fct_valid = 1;
+    in.fct_vc = vc;
+    in.fct_mult = mult;
+    if (vc >= NV) unbuilt_fcts++;
+    return mult * FCT_UNIT_WORDS;
+  endfunction
+
   task automatic drive_cycle();
     bit take;
-    bit reported;
     bit abort_frame;
     int unsigned room_now;
 
-    fill_inputs_from_ctrl();
-    in.fct_valid = 0;
-    in.grant_take = 0;
-    in.refund_valid = 0;
-    in.done_valid = 0;
-    in.dll_reset = 0;
-    in.slot_wr_valid = 0;
-    in.refund_vc = 0;
-    in.refund_words = 0;
-    in.done_vc = 0;
-    in.done_words = 0;
-    in.fct_vc = 0;
-    in.fct_mult = 0;
-    in.slot_wr_index = 0;
-    in.slot_wr_mask = '0;
-    in.take_words = 0;
+    idle_inputs();
     in.take_vc = rand_below(MAX_VCS);  // ignored without words
 
     // peer reset and link state
@@ -296,7 +351,6 @@ module tb_sdl_mac;
     in.link_up = cycle >= link_down_until;
 
     // frame in progress: words, slot cut, abort and report
-    reported   = 0;
     if (frame_active && !in.dll_reset) begin
       abort_frame = frame_sent < frame_len && rand_below(1000) < knobs.abort_rate;
       if (abort_frame) begin
@@ -306,30 +360,17 @@ module tb_sdl_mac;
         source_words[frame_vc] += frame_sent;
         retry_held -= frame_len;
         frame_active = 0;
-        reported = 1;
         aborts++;
       end else if (slot_cut && !slot_mask[frame_vc] && frame_sent != 0 && frame_sent < frame_len)
           begin
-        in.done_valid = 1;
-        in.done_vc = frame_vc;
-        in.done_words = frame_sent;
         in.refund_valid = 1;
         in.refund_vc = frame_vc;
         in.refund_words = frame_len - frame_sent;
         retry_held -= frame_len - frame_sent;
-        ack_at.push_back(cycle + 1 + rand_below(knobs.ack_delay_max));
-        ack_words.push_back(frame_sent);
-        frame_active = 0;
-        reported = 1;
+        report_done(frame_sent);
         cuts++;
       end else if (frame_sent == frame_len) begin
-        in.done_valid = 1;
-        in.done_vc = frame_vc;
-        in.done_words = frame_len;
-        ack_at.push_back(cycle + 1 + rand_below(knobs.ack_delay_max));
-        ack_words.push_back(frame_len);
-        frame_active = 0;
-        reported = 1;
+        report_done(frame_len);
       end else if (rand_below(100) >= knobs.stall_rate) begin
         int unsigned count;
         count = frame_len - frame_sent < DP ? frame_len - frame_sent : DP;
@@ -421,20 +462,8 @@ module tb_sdl_mac;
     // far end: one FCT at a time within its own buffer
     if (!in.dll_reset && rand_below(100) < knobs.fct_rate) begin
       int unsigned v;
-      int unsigned room;
       v = rand_below(knobs.far_vcs);
-      room = knobs.far_words - far_outstanding[v];
-      if (room >= FCT_UNIT_WORDS) begin
-        int unsigned mult;
-        mult = room / FCT_UNIT_WORDS;
-        if (mult > FCT_MAX_MULT) mult = FCT_MAX_MULT;
-        mult = 1 + rand_below(mult);
-        in.fct_valid = 1;
-        in.fct_vc = v;
-        in.fct_mult = mult;
-        far_outstanding[v] += mult * FCT_UNIT_WORDS;
-        if (v >= NV) unbuilt_fcts++;
-      end
+      far_outstanding[v] += send_fct(v, knobs.far_words - far_outstanding[v]);
     end
 
     // sources
@@ -513,6 +542,26 @@ module tb_sdl_mac;
     end
   endtask
 
+  // TEST SETTINGS
+  function automatic void saturate(input int unsigned fct_rate);
+    knobs.saturated = 1;
+    knobs.fct_rate  = fct_rate;
+  endfunction
+
+  // every grant taken and words in every frame cycle
+  function automatic void full_rate(input int unsigned ack_delay_max);
+    saturate(100);
+    knobs.take_rate = 100;
+    knobs.stall_rate = 0;
+    knobs.ack_delay_max = ack_delay_max;
+  endfunction
+
+  function automatic void slot_table(input int unsigned period, input bit vc0_everywhere);
+    knobs.slot_period = period;
+    knobs.random_table = 1;
+    knobs.vc0_everywhere = vc0_everywhere;
+  endfunction
+
   task automatic set_test(input string name);
     knobs = '{
         cycles: 30_000,
@@ -541,54 +590,38 @@ module tb_sdl_mac;
         top_wins: 0
     };
     case (name)
-      "basic": begin
-        knobs.slot_period  = 400;
-        knobs.random_table = 1;
-      end
+      "basic": slot_table(400, 1);
       "priority": begin
-        knobs.saturated = 1;
+        saturate(60);
         knobs.random_priority = 1;
-        knobs.fct_rate = 60;
       end
       "share": begin
+        full_rate(50);
         knobs.cycles = 2_000_000;
-        knobs.saturated = 1;
         knobs.equal_priority = 1;
-        knobs.take_rate = 100;
-        knobs.fct_rate = 100;
-        knobs.stall_rate = 0;
-        knobs.ack_delay_max = 50;
         knobs.measure_share = 1;
       end
       "slots": begin
-        knobs.saturated = 1;
-        knobs.fct_rate = 60;
-        knobs.slot_period = 40 + rand_below(80);
-        knobs.random_table = 1;
-        knobs.vc0_everywhere = 0;
+        saturate(60);
+        slot_table(40 + rand_below(80), 0);
         knobs.slot_write_rate = 30;
       end
       "slot_tick": begin
-        knobs.saturated = 1;
-        knobs.fct_rate = 60;
+        saturate(60);
+        slot_table(50, 0);
         knobs.slot_external = 1;
-        knobs.slot_period = 50;
-        knobs.tick_period = 30 + rand_below(60);
-        knobs.random_table = 1;
-        knobs.vc0_everywhere = 0;
+        knobs.tick_period   = 30 + rand_below(60);
       end
       "dll_reset": begin
+        slot_table(300, 1);
         knobs.dll_rate = 8;
         knobs.link_down_rate = 8;
-        knobs.slot_period = 300;
-        knobs.random_table = 1;
       end
       "bw_flags": begin
-        knobs.saturated = 1;
+        saturate(50);
         knobs.tight_limits = 1;
         knobs.random_priority = 1;
         knobs.under_time = 30 + rand_below(200);
-        knobs.fct_rate = 50;
       end
       "bw_limit": begin
         knobs.cycles = 0;
@@ -600,17 +633,12 @@ module tb_sdl_mac;
         knobs.source_rate = 60;
       end
       "top_wins": begin
-        knobs.saturated = 1;
-        knobs.take_rate = 100;
-        knobs.stall_rate = 0;
-        knobs.fct_rate = 100;
-        knobs.ack_delay_max = 40;
+        full_rate(40);
         knobs.top_wins = 1;
       end
       "abort": begin
+        slot_table(60, 1);
         knobs.abort_rate = 15;
-        knobs.slot_period = 60;
-        knobs.random_table = 1;
         knobs.fct_rate = 50;
         knobs.source_rate = 60;
       end
@@ -624,9 +652,8 @@ module tb_sdl_mac;
         knobs.dll_rate = rand_below(6);
         knobs.link_down_rate = rand_below(6);
         knobs.slot_write_rate = rand_below(40);
-        knobs.random_table = 1;
         knobs.slot_external = rand_below(2);
-        knobs.slot_period = 30 + rand_below(500);
+        slot_table(30 + rand_below(500), 1);
         knobs.tick_period = knobs.slot_external ? 30 + rand_below(200) : 0;
         knobs.random_priority = 1;
         knobs.tight_limits = rand_below(2);
@@ -655,20 +682,7 @@ module tb_sdl_mac;
       far_outstanding[v] = 0;
       share_words[v] = 0;
     end
-    fct_rx = '0;
-    txb_words_ready = '0;
-    retry_free_words = '0;
-    grant_take = 0;
-    txb_take = '0;
-    txb_vc = '0;
-    refund = '0;
-    frame_done = '0;
-    dll_reset = 0;
-    link_up = 1;
-    slot_tick = 0;
-    slot_wr = '0;
-    slot_read = 0;
-    slot_read_index = '0;
+    idle_ports(0);
     fill_inputs_from_ctrl();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -710,40 +724,8 @@ module tb_sdl_mac;
 
   // every input idle for one cycle
   task automatic drive_quiet();
-    fill_inputs_from_ctrl();
-    in.fct_valid = 0;
-    in.fct_vc = 0;
-    in.fct_mult = 0;
-    in.grant_take = 0;
-    in.refund_valid = 0;
-    in.refund_vc = 0;
-    in.refund_words = 0;
-    in.done_valid = 0;
-    in.done_vc = 0;
-    in.done_words = 0;
-    in.dll_reset = 0;
-    in.link_up = 1;
-    in.slot_tick = 0;
-    in.slot_wr_valid = 0;
-    in.slot_wr_index = 0;
-    in.slot_wr_mask = '0;
-    in.take_words = 0;
-    in.take_vc = 0;
-    for (int v = 0; v < MAX_VCS; v++) in.words_ready[v] = 0;
-    in.retry_free = retry_total;
-    fct_rx = '0;
-    txb_words_ready = '0;
-    retry_free_words = (LEN_W + 5)'(retry_total);
-    grant_take = 0;
-    txb_take = '0;
-    txb_vc = '0;
-    refund = '0;
-    frame_done = '0;
-    dll_reset = 0;
-    link_up = 1;
-    slot_tick = 0;
-    slot_wr = '0;
-    slot_read = 0;
+    idle_inputs();
+    idle_ports(retry_total);
   endtask
 
   // A far end with FAR_LARGE_WORDS of receive buffer on every one of the eight VCs
@@ -756,23 +738,11 @@ module tb_sdl_mac;
     full = 0;
     for (int count = 0; count < 400 && full < MAX_VCS; count++) begin
       int unsigned v;
-      int unsigned room;
       compare();
       drive_quiet();
       v = (count % 2 == 0) ? rand_below(NV) : rand_below(MAX_VCS);
-      room = FAR_LARGE_WORDS - announced[v];
-      if (room >= FCT_UNIT_WORDS) begin
-        int unsigned mult;
-        mult = room / FCT_UNIT_WORDS;
-        if (mult > FCT_MAX_MULT) mult = FCT_MAX_MULT;
-        mult = 1 + rand_below(mult);
-        in.fct_valid = 1;
-        in.fct_vc = v;
-        in.fct_mult = mult;
-        fct_rx = '{valid: 1'b1, vc: VC_W'(v), mult: MULT_W'(mult)};
-        announced[v] += mult * FCT_UNIT_WORDS;
-        if (v >= NV) unbuilt_fcts++;
-      end
+      announced[v] += send_fct(v, FAR_LARGE_WORDS - announced[v]);
+      fct_rx = '{valid: in.fct_valid, vc: VC_W'(in.fct_vc), mult: MULT_W'(in.fct_mult)};
       model.step(in);
       read_pending = 0;
       cycle++;
@@ -794,32 +764,11 @@ module tb_sdl_mac;
 
   // one table entry written while nothing else happens
   task automatic drive_idle_write(input int unsigned s);
-    fill_inputs_from_ctrl();
-    in.fct_valid = 0;
-    in.grant_take = 0;
-    in.refund_valid = 0;
-    in.done_valid = 0;
-    in.dll_reset = 0;
-    in.link_up = 1;
-    in.slot_tick = 0;
-    for (int v = 0; v < MAX_VCS; v++) in.words_ready[v] = 0;
-    in.retry_free = retry_total;
-    in.take_words = 0;
-    in.take_vc = 0;
+    idle_inputs();
     in.slot_wr_valid = 1;
     in.slot_wr_index = s;
-    in.slot_wr_mask = MAX_VCS'($urandom) | MAX_VCS'(knobs.vc0_everywhere);
-    fct_rx = '0;
-    txb_words_ready = '0;
-    retry_free_words = (LEN_W + 5)'(retry_total);
-    grant_take = 0;
-    txb_take = '0;
-    txb_vc = '0;
-    refund = '0;
-    frame_done = '0;
-    dll_reset = 0;
-    link_up = 1;
-    slot_tick = 0;
+    in.slot_wr_mask  = MAX_VCS'($urandom) | MAX_VCS'(knobs.vc0_everywhere);
+    idle_ports(retry_total);
     slot_wr = '{valid: 1'b1, index: SLOT_W'(s), mask: in.slot_wr_mask};
   endtask
 
@@ -871,16 +820,11 @@ module tb_sdl_mac;
   int unsigned bw_pending_words;
   int unsigned retry_used;
 
-  function automatic bw_vec_t bw_limit_max();
-    bw_vec_t limit;
-    foreach (limit[v]) limit[v] = int'($signed(ctrl.bw_max[v]));
-    return limit;
-  endfunction
-
-  function automatic bw_vec_t bw_limit_min();
-    bw_vec_t limit;
-    foreach (limit[v]) limit[v] = int'($signed(ctrl.bw_min[v]));
-    return limit;
+  function automatic void bw_limits(output bw_vec_t limit_max, output bw_vec_t limit_min);
+    foreach (limit_max[v]) begin
+      limit_max[v] = int'($signed(ctrl.bw_max[v]));
+      limit_min[v] = int'($signed(ctrl.bw_min[v]));
+    end
   endfunction
 
   // one update for a frame_done of the given words on a VC
@@ -910,11 +854,13 @@ module tb_sdl_mac;
   // over-use pulses are expected in the next cycle
   task automatic bw_step();
     bw_vec_t next;
+    bw_vec_t limit_max;
+    bw_vec_t limit_min;
     bit [MAX_VCS-1:0] overuse;
     overuse = '0;
     if (bw_pending) begin
-      bw_update(bw_expect, bw_pending_vc, bw_pending_words, bw_limit_max(), bw_limit_min(), next,
-                overuse);
+      bw_limits(limit_max, limit_min);
+      bw_update(bw_expect, bw_pending_vc, bw_pending_words, limit_max, limit_min, next, overuse);
       bw_expect = next;
     end
     bw_pending = frame_done.valid;
@@ -941,28 +887,9 @@ module tb_sdl_mac;
 
   task automatic bw_restart();
     rst_n = 1'b0;
-    ctrl  = '0;
-    for (int v = 0; v < MAX_VCS; v++) begin
-      ctrl.priority_level[v] = (v == 0) ? 3'd7 : 3'd0;
-      ctrl.reservation[v] = (v < 2) ? 8'd128 : 8'd0;
-      ctrl.bw_max[v] = 16'h7FFF;
-      ctrl.bw_min[v] = 16'h8000;
-      ctrl.under_time[v] = '0;
-    end
-    fct_rx = '0;
-    txb_words_ready = '0;
-    retry_free_words = (LEN_W + 5)'(retry_total);
-    grant_take = 0;
-    txb_take = '0;
-    txb_vc = '0;
-    refund = '0;
-    frame_done = '0;
-    dll_reset = 0;
-    link_up = 1;
-    slot_tick = 0;
-    slot_wr = '0;
-    slot_read = 0;
-    slot_read_index = '0;
+    ctrl_defaults(MAX_VCS, 0);
+    for (int v = 0; v < MAX_VCS; v++) ctrl.reservation[v] = (v < 2) ? 8'd128 : 8'd0;
+    idle_ports(retry_total);
     foreach (bw_expect[v]) bw_expect[v] = 0;
     bw_pending = 0;
     retry_used = 0;
@@ -1065,8 +992,7 @@ module tb_sdl_mac;
     repeat (2) bw_step();
 
     // the case must depend on which limits the update takes
-    limit_max = bw_limit_max();
-    limit_min = bw_limit_min();
+    bw_limits(limit_max, limit_min);
     bw_update(bw_expect, BW_VC, words, limit_max, limit_min, with_old, overuse);
     limit_max[BW_VC] = new_max;
     limit_min[BW_VC] = new_min;
