@@ -1,1 +1,2 @@
++incdir+.
 tb_sdl_mlane_rx.sv

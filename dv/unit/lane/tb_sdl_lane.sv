@@ -10,6 +10,7 @@ module tb_sdl_lane;
   localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned CLEAR_LINE_CYCLES = 1024;
   localparam int unsigned BURST_WORDS = 32;
+  localparam int unsigned MAX_REPORTS = 60;
 
   // CLOCKS AND RESETS
   logic clk = 1'b0;
@@ -64,19 +65,7 @@ module tb_sdl_lane;
       .stat(stat)
   );
 
-  // CHECK COUNTS
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-  string test_name = "setup";
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 60) $display("FAIL [%s] t=%0t: %s", test_name, $time, what);
-    end
-  endfunction
+  `include "tb_lane_check.svh"
 
   // FAR END
   tb_lane_far_tx far_tx = new();
@@ -646,6 +635,17 @@ module tb_sdl_lane;
     corrupt_next(char_index, symbol);
   endtask
 
+  // Runs of two of a word, each broken by another word, which must not advance the
+  // handshake.
+  task automatic send_runs_of_two(sdl_word_t word, sdl_word_t breaker, int runs);
+    for (int i = 0; i < runs; i++) begin
+      far_tx.queue.push_back(word);
+      far_tx.queue.push_back(word);
+      far_tx.queue.push_back(breaker);
+    end
+    while (far_tx.queue.size() != 0) @(posedge clk);
+  endtask
+
   // TESTS
   task automatic t_codec();
     bit [9:0] neg[16] = '{
@@ -740,34 +740,17 @@ module tb_sdl_lane;
     far_on = 1'b1;
     phy_rx_los = 1'b0;
     responder = R_OFF;
-    for (int i = 0; i < 60; i++) begin
-      far_tx.queue.push_back(init_word(CW_INIT1, 1'b0));
-      far_tx.queue.push_back(init_word(CW_INIT1, 1'b0));
-      far_tx.queue.push_back(cw_word(CW_IDLE, 16'h0));
-    end
-    while (far_tx.queue.size() != 0) @(posedge clk);
+    send_runs_of_two(init_word(CW_INIT1, 1'b0), cw_word(CW_IDLE, 16'h0), 60);
     check(stat.state == LS_STARTED, $sformatf(
           "left Started on runs of two INIT1 (%s)", stat.state.name()));
     // two INIT2 words in Connecting do not advance it
-    far_tx.queue.push_back(init_word(CW_INIT1, 1'b0));
-    far_tx.queue.push_back(init_word(CW_INIT1, 1'b0));
-    far_tx.queue.push_back(init_word(CW_INIT1, 1'b0));
-    for (int i = 0; i < 40; i++) begin
-      far_tx.queue.push_back(init_word(CW_INIT2, 1'b0));
-      far_tx.queue.push_back(init_word(CW_INIT2, 1'b0));
-      far_tx.queue.push_back(init_word(CW_INIT1, 1'b0));
-    end
-    while (far_tx.queue.size() != 0) @(posedge clk);
+    repeat (3) far_tx.queue.push_back(init_word(CW_INIT1, 1'b0));
+    send_runs_of_two(init_word(CW_INIT2, 1'b0), init_word(CW_INIT1, 1'b0), 40);
     check(stat.state == LS_CONNECTING, $sformatf(
           "runs of two INIT2: state %s, expected Connecting", stat.state.name()));
     // two INIT3 words in Connected do not advance it
-    for (int i = 0; i < 3; i++) far_tx.queue.push_back(init_word(CW_INIT2, 1'b0));
-    for (int i = 0; i < 40; i++) begin
-      far_tx.queue.push_back(init_word(CW_INIT3, 1'b1));
-      far_tx.queue.push_back(init_word(CW_INIT3, 1'b1));
-      far_tx.queue.push_back(init_word(CW_INIT2, 1'b0));
-    end
-    while (far_tx.queue.size() != 0) @(posedge clk);
+    repeat (3) far_tx.queue.push_back(init_word(CW_INIT2, 1'b0));
+    send_runs_of_two(init_word(CW_INIT3, 1'b1), init_word(CW_INIT2, 1'b0), 40);
     check(stat.state == LS_CONNECTED, $sformatf(
           "runs of two INIT3: state %s, expected Connected", stat.state.name()));
     far_fresh = 1'b1;
@@ -925,6 +908,28 @@ module tb_sdl_lane;
     far_stuck = 1'b0;
   endtask
 
+  // The far end is held at INIT1, so the lane waits in Connecting.
+  task automatic hold_in_connecting(string started_what, string connecting_what,
+                                    output longint unsigned started_cycle);
+    far_set(R_INIT1);
+    responder = R_ACTIVE;
+    wait_state(LS_STARTED, 1100, started_what);
+    started_cycle = cycle;
+    wait_state(LS_CONNECTING, 4000, connecting_what);
+  endtask
+
+  // constant data until the initialization timeout, counted from the entry to Started
+  task automatic stuck_until_timeout(logic [19:0] data, int unsigned timeout,
+                                     longint unsigned started_cycle, string what, string lasted);
+    stuck_data = data;
+    far_stuck  = 1'b1;
+    phy_rx_los = 1'b0;
+    wait_state(LS_CLEAR_LINE, timeout + 10, what);
+    check(cycle - started_cycle == longint'(timeout) + 1, $sformatf(
+          "%s lasted %0d cycles, init_timeout %0d", lasted, cycle - started_cycle, timeout));
+    far_stuck = 1'b0;
+  endtask
+
   // Constant data in the handshake. Started ignores the no-signal count, and a lane that
   // has locked turns zeros into error words, so the count never runs out in the later
   // states either. Only the initialization timeout ends the handshake.
@@ -938,48 +943,20 @@ module tb_sdl_lane;
     far_set(R_OFF);
     wait_state(LS_CLEAR_LINE, 4000, "ClearLine before constant zeros in Started");
     wait_state(LS_STARTED, 1100, "Started for constant zeros");
-    started_cycle = cycle;
-    stuck_data = '0;
-    far_stuck = 1'b1;
-    phy_rx_los = 1'b0;
-    wait_state(LS_CLEAR_LINE, timeout + 10, "constant zeros in Started");
-    check(cycle - started_cycle == longint'(timeout) + 1, $sformatf(
-          "Started with constant zeros lasted %0d cycles, init_timeout %0d",
-          cycle - started_cycle,
-          timeout
-          ));
-    far_stuck = 1'b0;
+    stuck_until_timeout('0, timeout, cycle, "constant zeros in Started",
+                        "Started with constant zeros");
 
-    // zeros in Connecting, with the far end held at INIT1 so the lane waits there
-    far_set(R_INIT1);
-    responder = R_ACTIVE;
-    wait_state(LS_STARTED, 1100, "Started for constant zeros in Connecting");
-    started_cycle = cycle;
-    wait_state(LS_CONNECTING, 4000, "Connecting for constant zeros");
-    far_stuck = 1'b1;
-    wait_state(LS_CLEAR_LINE, timeout + 10, "constant zeros in Connecting");
-    check(cycle - started_cycle == longint'(timeout) + 1, $sformatf(
-          "handshake with constant zeros in Connecting lasted %0d cycles, init_timeout %0d",
-          cycle - started_cycle,
-          timeout
-          ));
-    far_stuck = 1'b0;
+    // zeros in Connecting
+    hold_in_connecting("Started for constant zeros in Connecting", "Connecting for constant zeros",
+                       started_cycle);
+    stuck_until_timeout('0, timeout, started_cycle, "constant zeros in Connecting",
+                        "handshake with constant zeros in Connecting");
 
     // a comma pattern in Connecting
-    far_set(R_INIT1);
-    responder = R_ACTIVE;
-    wait_state(LS_STARTED, 1100, "Started for the comma pattern");
-    started_cycle = cycle;
-    wait_state(LS_CONNECTING, 4000, "Connecting for the comma pattern");
-    stuck_data = {10'b1010101010, sdl_lane_pkg::K28_7_SYMBOL};
-    far_stuck  = 1'b1;
-    wait_state(LS_CLEAR_LINE, timeout + 10, "comma pattern in Connecting");
-    check(cycle - started_cycle == longint'(timeout) + 1, $sformatf(
-          "handshake with a constant comma pattern lasted %0d cycles, init_timeout %0d",
-          cycle - started_cycle,
-          timeout
-          ));
-    far_stuck = 1'b0;
+    hold_in_connecting("Started for the comma pattern", "Connecting for the comma pattern",
+                       started_cycle);
+    stuck_until_timeout({10'b1010101010, sdl_lane_pkg::K28_7_SYMBOL}, timeout, started_cycle,
+                        "comma pattern in Connecting", "handshake with a constant comma pattern");
     ctrl.init_timeout = 16'd8192;
     far_set(R_OFF);
     wait_state(LS_CLEAR_LINE, 4000, "ClearLine after the constant data tests");

@@ -9,6 +9,7 @@ module tb_sdl_mlane_rx;
   localparam int unsigned COLUMNS = 200;
   localparam int unsigned ALIGN_EVERY = 40;  // columns 0, 40, 80, 120 and 160 are ALIGN
   localparam logic [7:0] DATA_MARK = 8'h5A;  // character 1 of every data word
+  localparam int unsigned MAX_REPORTS = 60;
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -48,19 +49,7 @@ module tb_sdl_mlane_rx;
       .ev_align_err  (ev_align_err)
   );
 
-  // CHECK COUNTS
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-  string test_name = "setup";
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL [%s] t=%0t: %s", test_name, $time, what);
-    end
-  endfunction
+  `include "tb_lane_check.svh"
 
   // STIMULUS
   // Each lane sends one entry every second cycle. The column of an entry is kept with it,
@@ -200,6 +189,12 @@ module tb_sdl_mlane_rx;
     clear_check();
   endtask
 
+  task automatic begin_scenario(string name);
+    test_name = name;
+    restart();
+    build_stream();
+  endtask
+
   task automatic stream_and_drain();
     start_cycle = cycle;
     streaming   = 1'b1;
@@ -224,14 +219,24 @@ module tb_sdl_mlane_rx;
           "%0d data columns after column %0d not delivered whole", missing, realign_column));
   endtask
 
-  task automatic scenario_clean();
-    test_name = "clean stream";
-    restart();
-    build_stream();
-    stream_and_drain();
+  // every word in order, none in error, every lane in the receive mask
+  task automatic expect_clean_stream();
     check(disorder_count == 0, $sformatf("%0d words out of order", disorder_count));
     check(error_words == 0, $sformatf("%0d error words", error_words));
     check(rx_mask == '1, $sformatf("receive mask %b", rx_mask));
+  endtask
+
+  // a stream with faults that must move no lane
+  task automatic expect_unmoved(int skip_column);
+    stream_and_drain();
+    check(disorder_count == 0, $sformatf("%0d words out of order", disorder_count));
+    expect_aligned_after(0, skip_column);
+  endtask
+
+  task automatic scenario_clean();
+    begin_scenario("clean stream");
+    stream_and_drain();
+    expect_clean_stream();
     expect_aligned_after(0);
   endtask
 
@@ -242,9 +247,7 @@ module tb_sdl_mlane_rx;
     if (damaged_align) begin
       damage_kind = type_char ? ", its ALIGN type character damaged" : ", its ALIGN damaged";
     end
-    test_name = {kind, " lane", damage_kind};
-    restart();
-    build_stream();
+    begin_scenario({kind, " lane", damage_kind});
     // the damage goes on the lane's ALIGN of column 80, found before the slip moves it
     if (damaged_align) damage(lane, 80, type_char);
     if (early) drop_word(lane, 70);
@@ -257,9 +260,7 @@ module tb_sdl_mlane_rx;
 
   task automatic scenario_late_with_damaged_word();
     int unsigned lane = 2;
-    test_name = "late lane, damaged word just ahead of its ALIGN";
-    restart();
-    build_stream();
+    begin_scenario("late lane, damaged word just ahead of its ALIGN");
     damage(lane, 79, 1'b0);
     extra_word(lane, 70);
     stream_and_drain();
@@ -269,23 +270,15 @@ module tb_sdl_mlane_rx;
   // Single faults near an ALIGN column must not move any lane, also on the slowest lane.
   task automatic scenario_single_faults();
     int unsigned lane = 2;
-    test_name = "damaged ALIGN type character ahead of a second ALIGN column";
-    restart();
-    build_stream();
+    begin_scenario("damaged ALIGN type character ahead of a second ALIGN column");
     for (int l = 0; l < NL; l++) place_word(l, 81, align_word());
     damage(lane, 80, 1'b1);
-    stream_and_drain();
-    check(disorder_count == 0, $sformatf("%0d words out of order", disorder_count));
-    expect_aligned_after(0, 81);
+    expect_unmoved(81);
 
-    test_name = "damaged control word ahead of an ALIGN column";
-    restart();
-    build_stream();
+    begin_scenario("damaged control word ahead of an ALIGN column");
     place_word(lane, 79, cw_word_crc8(CW_ACK, 8'h05));
     damage(lane, 79, 1'b1);
-    stream_and_drain();
-    check(disorder_count == 0, $sformatf("%0d words out of order", disorder_count));
-    expect_aligned_after(0, 79);
+    expect_unmoved(79);
   endtask
 
   // A late lane whose word two ahead of its ALIGN is a damaged control word looks like an
@@ -293,9 +286,7 @@ module tb_sdl_mlane_rx;
   // only at the next ALIGN column.
   task automatic scenario_late_with_damaged_control();
     int unsigned lane = 2;
-    test_name = "late lane, damaged control word before its ALIGN";
-    restart();
-    build_stream();
+    begin_scenario("late lane, damaged control word before its ALIGN");
     place_word(lane, 78, cw_word_crc8(CW_ACK, 8'h05));
     damage(lane, 78, 1'b0);
     extra_word(lane, 70);
@@ -356,9 +347,7 @@ module tb_sdl_mlane_rx;
     build_linkup_stream(first, second);
     stream_and_drain();
     lane_delay = saved;
-    check(error_words == 0, $sformatf("%0d error words", error_words));
-    check(disorder_count == 0, $sformatf("%0d words out of order", disorder_count));
-    check(rx_mask == '1, $sformatf("receive mask %b", rx_mask));
+    expect_clean_stream();
     check(adopted.size() >= 3 && adopted[0] == first && adopted[1] == second && adopted[2] == '1,
           $sformatf("masks adopted %p", adopted));
     expect_aligned_after(LINKUP_LAST);
@@ -425,18 +414,16 @@ module tb_sdl_mlane_rx;
 
   task automatic scenario_two_lane_stall();
     localparam int unsigned STOP_COLUMN = 60;
-    test_name = "two lanes stall in one cycle";
     for (int l = 0; l < NL; l++) lane_delay[l] = 0;
-    restart();
-    build_stream();
+    begin_scenario("two lanes stall in one cycle");
     for (int l = 1; l <= 2; l++) begin
       while (lane_queue[l].size() > STOP_COLUMN) void'(lane_queue[l].pop_back());
     end
     double_stalls = 0;
     double_stall_events = 0;
     stream_and_drain();
-    check(double_stalls == 1, $sformatf("%0d cycles with two lanes found silent, expected 1",
-                                        double_stalls));
+    check(double_stalls == 1, $sformatf(
+          "%0d cycles with two lanes found silent, expected 1", double_stalls));
     check(double_stall_events == double_stalls, $sformatf(
           "stripe error event in %0d of the %0d cycles after two lanes stalled",
           double_stall_events,
