@@ -191,7 +191,8 @@ Weaknesses found by reasoning or by unit harnesses
   the END then finds no frame open. That is a framing error, so one error gives two
   episodes. The stale frame rule of :doc:`specification` ("Frames") covers only frames
   whose start word arrived. ``sdl_rtx`` never nests a broadcast in an FCT frame, so two
-  codecs never meet the case. Found by reasoning, no test places it.
+  codecs never meet the case. ``nest_fct_lost_start`` (``make test-dll``) places it and
+  fails in both builds.
 - ``sdl_rrx_ident`` keeps one ACK, one NACK and one FULL word per beat. The far end's
   16-word spacing keeps them to one per beat, but a far end that breaks the spacing would
   lose one from NACK_RX or FULL_RX.

@@ -1248,6 +1248,11 @@ watchdog of 400,000 cycles and waits up to 30,000 cycles for each fault to find 
      - as ``nest_data_retry``, with one more payload word after the broadcast and the data
        frame closed by END before the abort ALIGN
      - as ``nest_fct_retry``
+   * - ``nest_fct_lost_start``
+     - as ``nest_fct_retry``, but the SFCT itself arrives as the error word, so B sees no
+       frame open when the broadcast and the FCT's END arrive
+     - as ``nest_fct_retry``, no framing error at B, and every NACK word from B carries the
+       new polarity
 
 Every case prints the retry timing it saw, and ``+TRACE`` prints each word entering a
 channel and every event of the two units.

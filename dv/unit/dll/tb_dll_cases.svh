@@ -560,6 +560,7 @@
       "nest_fct_retry": case_nest_fct_retry();
       "nest_data_retry": case_nest_data_retry();
       "nest_data_end_retry": case_nest_data_end_retry();
+      "nest_fct_lost_start": case_nest_fct_lost_start();
       default: found = 1'b0;
     endcase
   endtask

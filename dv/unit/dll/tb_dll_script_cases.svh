@@ -445,3 +445,47 @@
     bcs.push_back(script_bc_item(1));
     script_check("old data frame closed after a new broadcast", 5, words, bcs, fcts);
   endtask
+
+  // LOST START WORD OF AN OLD FCT FRAME
+  // As nest_fct_retry, but the SFCT itself arrives as the error word, so B sees no frame open
+  // when the broadcast of the new polarity ends the episode. The FCT's END then closes a
+  // frame whose start word was that error, and the specification (Frames) drops it without
+  // an error, so B sends NACK words of the new polarity only.
+  task automatic case_nest_fct_lost_start();
+    logic [15:0] param;
+    logic [15:0] crc;
+    logic [VC_W+WORD_W-1:0] words[$];
+    sdl_bc_req_t bcs[$];
+    sdl_fct_t fcts[$];
+    sdl_fct_t f;
+    script_start_case();
+
+    script_data_frame(0, 1'b0, 0, 0, 3);
+    script_bc_frame(0, 1'b0);
+    param = sfct_param(1, 1'b0, 0, 1);
+    crc = ref_crc16(16'hFFFF, {20'h0, param}, 16);
+    script_push(script_cw(CW_CHAR_SFCT, param), 1'b1);
+    script_wait_nack();
+    script_bc_frame(1, 1'b1);
+    script_idle_word();
+    script_end(crc);
+    script_align_abort();
+    script_end(script_start(CW_CHAR_SFCT, sfct_param(1, 1'b1, 0, 1)));
+    script_data_frame(2, 1'b1, 0, 3, 4);
+    script_idle_frame(2, 1'b1, 1);
+
+    script_expect_words(words, 0, 0, 7);
+    bcs.push_back(script_bc_item(0));
+    bcs.push_back(script_bc_item(1));
+    f = '0;
+    f.valid = 1'b1;
+    f.vc = '0;
+    f.mult = MULT_W'(1);
+    fcts.push_back(f);
+    script_check("lost start word of an old FCT frame", 5, words, bcs, fcts);
+    foreach (script_nacks[i]) begin
+      if (script_nacks[i][7] != 1'b1)
+        tb_error($sformatf("lost start word: NACK word %0d from B %h, expected polarity 1", i,
+                           script_nacks[i]));
+    end
+  endtask
