@@ -228,8 +228,9 @@ listed in :doc:`known_issues`.
      - rule violation
      - The receiver keeps the stale polarities of the open frame and drops such an END
        without an error (:doc:`specification`, Frames).
-     - ``nest_fct_retry``, ``nest_data_end_retry`` and ``nest_data_retry`` (``make
-       test-dll``), property ``p_held_end`` of ``rrx_ext`` (``make formal-deep``)
+     - ``nest_fct_retry``, ``nest_data_end_retry``, ``nest_data_retry`` and
+       ``nest_fct_lost_start`` (``make test-dll``), property ``p_held_end`` of ``rrx_ext``
+       (``make formal-deep``)
    * - R4-6
      - A lane's receive reset cleared the read side of its elastic buffer asynchronously,
        while the core registers that load from it are reset by ``rst_n`` only, so a clear

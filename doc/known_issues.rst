@@ -185,14 +185,6 @@ Weaknesses found by reasoning or by unit harnesses
   buffer, because ``tready`` is a register and must leave room for a three-word last
   beat. A slot cut still held in ``sdl_rtx`` lets a later ``SLOT_MASK`` write cut the
   frame in progress.
-- ``sdl_rrx``: when the start word of an FCT frame arrives as an error word, that error
-  starts the retry episode. A far end that keeps the FCT frame open across our NACK and
-  nests a broadcast of the new polarity in it ends the episode before the FCT's END, and
-  the END then finds no frame open. That is a framing error, so one error gives two
-  episodes. The stale frame rule of :doc:`specification` ("Frames") covers only frames
-  whose start word arrived. ``sdl_rtx`` never nests a broadcast in an FCT frame, so two
-  codecs never meet the case. ``nest_fct_lost_start`` (``make test-dll``) places it and
-  fails in both builds.
 - ``sdl_rrx_ident`` keeps one ACK, one NACK and one FULL word per beat. The far end's
   16-word spacing keeps them to one per beat, but a far end that breaks the spacing would
   lose one from NACK_RX or FULL_RX.

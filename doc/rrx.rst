@@ -74,8 +74,9 @@ can be open inside it. For each word:
 - SBF: opens a broadcast frame, nested or not. An SBF inside an open broadcast or idle
   frame is a framing error, and that frame is dropped.
 - END: closes the open broadcast frame if there is one, and otherwise the outer frame.
-  An END that would close a broadcast frame with fewer than 2 payload words, or that
-  finds no frame open, is a framing error.
+  An END that would close a broadcast frame with fewer than 2 payload words is a framing
+  error. An END that finds no frame open is marked for the sequence check, which takes it
+  as a framing error unless a stale polarity is held (see `Sequence check`_).
 - ACK, NACK or FULL: with a good CRC-8 the word is passed to ``ack_rx``, ``nack_rx`` or
   ``full_rx``, and with a bad one it is a CRC error. The open frames are not affected.
   The spacing rules keep two words of one kind out of a beat, and if it happens the later
@@ -135,7 +136,8 @@ Sequence check
 The receiver keeps one expected polarity, the last accepted number of space D (data and
 FCT frames) and of space B (broadcasts), and an episode flag. After reset the polarity is 0,
 both last accepted numbers are 127 and no episode is under way. A frame whose END has a good
-CRC and was not marked bad is judged on its start word parameters:
+CRC and was not marked bad is judged on its start word parameters, and an END that finds
+no frame open on the stale flags alone (last two rows):
 
 ============================================  ===================================================
 Case                                          Outcome
@@ -146,13 +148,19 @@ other polarity, no episode                    sequence error
 current polarity, number = last + 1           accepted, the episode ends
 current polarity, last + 1 - number in 1..64  duplicate, dropped silently, the episode ends
 current polarity, any other number            the episode ends, then a sequence error
+no frame open, a stale flag set               dropped silently, also during an episode
+no frame open, both stale flags clear         framing error
 ============================================  ===================================================
 
 The rows are tried in order. A data or FCT frame is stale when its polarity is one of the
 stale polarities of :doc:`specification` ("Frames"). ``sdl_rrx_seq`` keeps them as two
 flags. A broadcast END that ends an episode sets the flag of the polarity before the
 episode, and every SDF, SFCT, SIF and outer END clears both, the END after its own
-verdict.
+verdict. An END that finds no frame open clears both as well. With a flag set it closes a
+stale frame whose start word arrived as an error word, which was counted then, so the END
+counts no error and repeats no NACK. Every other way to such an END also follows an
+error counted when it was seen (``link_restart``, an SBF inside an idle frame) or a fall
+of ``link_up``, after which the far end sends the cut frame again whole.
 
 Numbers are taken modulo 128, and in general modulo ``2 ** CFG.seq_w`` with a duplicate
 range of half that. Broadcasts are checked against space B and the others
@@ -293,5 +301,6 @@ at most one maximum frame, that no write of either holding buffer lands on a row
 still waiting to drain, that no broadcast is committed ahead of its own payload in a beat,
 that an episode starts only when none is under way and always flips the polarity and sets
 ``nack_pending``, that nothing is accepted during an episode, that a polarity turns stale
-only when an episode ends, that ``ack_sent`` comes only for a pending ACK, and that
+only when an episode ends, that an END with no frame open is dropped only after an episode
+has ended, that ``ack_sent`` comes only for a pending ACK, and that
 broadcast exits never pass accepted broadcasts.

@@ -274,6 +274,15 @@ unless an episode is under way and the frame has the other polarity, which repea
 NACK as in `Retry`_. A stale frame was started before the far end turned to the new
 polarity, so it is sent again in the resend. One error therefore still gives one episode.
 
+The start word of such a frame can itself be the error word that began the episode, and
+the receiver then has no frame open when the frame's END arrives. While the set is not
+empty, an END that finds no frame open is therefore taken as the END of a stale frame.
+It is dropped without an error, ends no episode and empties the set, as the close of the
+outer frame does. Its polarity and CRC-16 cannot be checked, so it repeats no NACK during
+an episode either. A lost start word always reaches the receiver as an error word, which
+was counted when it arrived, so the dropped END hides no error. With the set empty, an END
+that finds no frame open is a framing error as in `Retry`_.
+
 The CRC-16 is x^16 + x^12 + x^5 + 1 (``1021``), starting from all ones, fed most
 significant bit first over the start word's ``p`` and then each payload word as the
 36-bit value ``{k[3:0], data[31:0]}``. END carries the result in ``p``. Both CRCs are

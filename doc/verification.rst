@@ -1982,11 +1982,14 @@ twins 6 minutes 59 seconds. That is 368 s of proofs. On two cores ``make formal`
 20 minutes 39 seconds: 811 s for ``retry_wrap_prove``, 196 s for ``retry_deep``, 200 s for
 ``rrx_ext``, 22 s for ``rrx_ext_cover`` and 10 s for ``retry_deep_cover``. That run came
 before ``make formal-deep-sim`` was added to the target and before the harness nested
-broadcasts in FCT frames and proved ``p_b_ack``. On the present harness, with frames held
-across a NACK and ``p_held_end``, ``rrx_ext`` took 289 s and ``rrx_ext_cover`` 9 s, one
-after the other on one core, and ``make formal-deep-sim`` 21 s. In ``rrx_ext`` each cycle
-of depth takes up to twice the one before (steps 15 to 17 took 47, 64 and 142 s), so 20
-cycles would take about 20 minutes.
+broadcasts in FCT frames and proved ``p_b_ack``. On the harness with frames held across a
+NACK and ``p_held_end``, ``rrx_ext`` took 289 s and ``rrx_ext_cover`` 9 s, one after the
+other on one core, and ``make formal-deep-sim`` 21 s. In ``rrx_ext`` each cycle of depth
+takes up to twice the one before (steps 15 to 17 took 47, 64 and 142 s), so 20 cycles
+would take about 20 minutes. ``rrx_ext`` has not been run again since ``p_cut_end`` took
+in the END with no frame open that a stale polarity drops (:doc:`specification`,
+"Frames"). Its simulation twin passes in ``make formal-deep-sim`` with seeds 1 to 3, and
+the earlier form of ``a_cut_end`` fails there on the present RTL with seed 1.
 
 Receive control words, broadcasts and link_up
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2054,8 +2057,9 @@ and link events", "Latency" and "Events") and :doc:`specification` ("Retry"), ar
   number (all ones) at reset or DLL reset, so a broadcast is never offered for
   acknowledgment before it has left the receive FIFO (``p_b_ack``);
 - an END that follows a fall of ``link_up`` before any SDF, SFCT, SIF or SBF finds no
-  frame open, so two cycles later ``ev.ev_frame_err`` counts it and ``ev.ev_frame_ok`` is
-  zero (``p_cut_end``);
+  frame open, so two cycles later ``ev.ev_frame_ok`` is zero and ``ev.ev_frame_err``
+  counts it, or counts nothing when a stale polarity is held at the sequence check
+  (``p_cut_end``);
 - a fall of ``link_up`` in a cycle without a word, ``link_restart`` or ``dll_reset`` gives
   no error event and starts no episode (``p_fall_quiet``);
 - the END of a held frame with a good CRC, which reaches ``sdl_rrx`` while its outer frame

@@ -141,7 +141,7 @@ module sdl_rrx_ident
                 act_d[j].out_end = 1'b1;
                 outer_d          = FRAME_NONE;
               end else begin
-                act_d[j].err_frame = 1'b1;
+                act_d[j].out_orphan = 1'b1;
               end
             end
 
@@ -252,6 +252,7 @@ module sdl_rrx_ident
           act[j].out_open,
           act[j].out_pay,
           act[j].out_end,
+          act[j].out_orphan,
           act[j].bc_open,
           act[j].bc_pay,
           act[j].bc_end
@@ -262,7 +263,8 @@ module sdl_rrx_ident
     a_action_needs_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
         !act[j].valid |-> !(act[j].out_open || act[j].out_pay || act[j].out_end ||
-                           act[j].bc_open || act[j].bc_pay || act[j].bc_end))
+                           act[j].out_orphan || act[j].bc_open || act[j].bc_pay ||
+                           act[j].bc_end))
     else $error("sdl_rrx_ident: action on an empty word slot %0d", j);
   end
   /* verilator lint_on SYNCASYNCNET */

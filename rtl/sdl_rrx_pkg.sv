@@ -38,6 +38,7 @@ package sdl_rrx_pkg;
     sdl_rrx_frame_e out_kind;
     logic out_pay;
     logic out_end;
+    logic out_orphan;  // END with no frame open
     logic out_bad;  // error inside the open outer frame
     logic bc_open;
     logic bc_pay;

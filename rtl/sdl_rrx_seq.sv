@@ -113,6 +113,8 @@ module sdl_rrx_seq
   logic         repeat_wanted;
   logic         word_err;
   logic         end_err;
+  logic         orphan_err;
+  logic         orphan_drop;
   count_t       episodes;
   count_t       crc_errors;
   count_t       seq_errors;
@@ -140,6 +142,8 @@ module sdl_rrx_seq
     repeat_wanted = 1'b0;
     word_err = 1'b0;
     end_err = 1'b0;
+    orphan_err = 1'b0;
+    orphan_drop = 1'b0;
     episodes = '0;
     crc_errors = '0;
     seq_errors = '0;
@@ -164,12 +168,16 @@ module sdl_rrx_seq
     end
 
     for (int j = 0; j < DP; j++) begin
-      word_err     = act[j].err_code || act[j].err_frame || act[j].err_crc8;
+      // An END with no frame open while a stale polarity is held closes a stale frame whose
+      // start word arrived as an error word, which was counted then, so the END is dropped.
+      orphan_err   = act[j].out_orphan && state_d.stale == '0;
+      orphan_drop  = orphan_drop || (act[j].out_orphan && state_d.stale != '0);
+      word_err     = act[j].err_code || act[j].err_frame || orphan_err || act[j].err_crc8;
       end_err      = 1'b0;
       code_errors  = code_errors + count_t'(act[j].err_code);
-      frame_errors = frame_errors + count_t'(act[j].err_frame);
+      frame_errors = frame_errors + count_t'(act[j].err_frame || orphan_err);
       crc_errors   = crc_errors + count_t'(act[j].err_crc8);
-      if (act[j].out_open) begin
+      if (act[j].out_open || act[j].out_orphan) begin
         state_d.stale = '0;
       end
 
@@ -351,6 +359,11 @@ module sdl_rrx_seq
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_d.stale & ~state_q.stale) != '0 |-> episode_end)
   else $error("sdl_rrx_seq: stale polarity without an episode ending");
+
+  a_orphan_drop_after_episode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      orphan_drop |-> state_q.stale != '0 || episode_end)
+  else $error("sdl_rrx_seq: END with no frame open dropped before any episode ended");
 
   a_ack_d_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) ack_sent.ack_d |-> ack_req.d_pending)

@@ -707,7 +707,8 @@ module sdl_fv_rrx
 
   // LINK DOWN
   // A fall of link_up closes the open frames without an error. An END that follows before any
-  // start word therefore finds no frame open, which is a framing error, and nothing is accepted.
+  // start word therefore finds no frame open, and nothing is accepted. It is a framing error,
+  // unless a stale polarity is held, which drops it without one.
   logic link_up_q;
   logic link_fall;
   logic start_on_line;
@@ -716,6 +717,7 @@ module sdl_fv_rrx
   logic cut_end;
   logic cut_end_q1;
   logic cut_end_q2;
+  logic cut_stale_q2;  // a stale polarity was held at that END
   logic fall_quiet_q1;
   logic fall_quiet_q2;
   logic cut_ok;
@@ -734,6 +736,7 @@ module sdl_fv_rrx
       cut_q <= 1'b0;
       cut_end_q1 <= 1'b0;
       cut_end_q2 <= 1'b0;
+      cut_stale_q2 <= 1'b0;
       fall_quiet_q1 <= 1'b0;
       fall_quiet_q2 <= 1'b0;
     end else begin
@@ -741,12 +744,13 @@ module sdl_fv_rrx
       cut_q <= (cut_q || link_fall) && !start_on_line;
       cut_end_q1 <= cut_end;
       cut_end_q2 <= cut_end_q1 && !dll_reset;
+      cut_stale_q2 <= u_rrx.u_seq.state_q.stale != '0;
       fall_quiet_q1 <= link_fall && !rx_valid[0] && !link_restart && !dll_reset;
       fall_quiet_q2 <= fall_quiet_q1 && !dll_reset;
     end
   end
 
-  assign cut_ok = ev.ev_frame_err != '0 && ev.ev_frame_ok == '0;
+  assign cut_ok = (ev.ev_frame_err != '0) != cut_stale_q2 && ev.ev_frame_ok == '0;
   assign fall_quiet_ok = ev.ev_crc_err == '0 && ev.ev_seq_err == '0 && ev.ev_frame_err == '0
       && ev.ev_code_err == '0 && ev.ev_episode == '0;
 
