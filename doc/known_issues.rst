@@ -185,6 +185,12 @@ Weaknesses found by reasoning or by unit harnesses
   buffer, because ``tready`` is a register and must leave room for a three-word last
   beat. A slot cut still held in ``sdl_rtx`` lets a later ``SLOT_MASK`` write cut the
   frame in progress.
+- ``sdl_rrx``: when the SDF of a data frame arrives as the error word, a far end that
+  kept sending that frame's payload after our NACK, behind a nested broadcast of the new
+  polarity, would give payload words with no frame open after the episode ended. Those are
+  framing errors, so one error would give two episodes. The specification has a far end
+  abort its data frame at our NACK, so a far end that keeps to it never sends them, and
+  ``sdl_rtx`` keeps to it. Found by reasoning, no test places it.
 - ``sdl_rrx_ident`` keeps one ACK, one NACK and one FULL word per beat. The far end's
   16-word spacing keeps them to one per beat, but a far end that breaks the spacing would
   lose one from NACK_RX or FULL_RX.
