@@ -56,155 +56,155 @@ if {[llength $rx_data_ports] != 20 * $num_lanes || [llength $rx_rst_ports] != $n
 # or output delay of a unit port to clk, in ps, with 0 ps of wire between units.
 set unit_budgets {
   sdl_lane {
-    ctrl {input 765}
+    ctrl {input 768}
     dll_fresh {input 1520}
-    rx_err {output 1837}
-    rx_valid {output 2078}
-    rx_word {output 2557}
-    stat {output 2702}
-    tx_strobe {input 1163}
-    tx_word {input 2707}
+    rx_err {output 1821}
+    rx_valid {output 2083}
+    rx_word {output 2576}
+    stat {output 2698}
+    tx_strobe {input 1083}
+    tx_word {input 2692}
   }
   sdl_mlane {
     dll_fresh {output 1680}
     dll_reset {output 2851}
-    dll_reset_next {output 737}
+    dll_reset_next {output 751}
     frame_accepted {input 1707}
-    frame_end_sent {output 1545}
-    lane_rx_err {input 1363}
-    lane_rx_valid {input 1122}
-    lane_rx_word {input 643}
-    lane_stat {input 498}
-    lane_tx_word {output 493}
-    link_restart {output 2694}
-    link_up {output 2962}
-    mask_change {output 2987}
-    rx_err {output 1927}
-    rx_valid {output 1955}
-    rx_words {output 2563}
-    stat {output 2389}
-    tx_frame_end {input 1271}
-    tx_ready {output 2630}
-    tx_strobe {output 2037}
-    tx_valid {input 998}
-    tx_words {input 856}
+    frame_end_sent {output 1509}
+    lane_rx_err {input 1379}
+    lane_rx_valid {input 1117}
+    lane_rx_word {input 624}
+    lane_stat {input 502}
+    lane_tx_word {output 508}
+    link_restart {output 2703}
+    link_up {output 2972}
+    mask_change {output 2993}
+    rx_err {output 1967}
+    rx_valid {output 1910}
+    rx_words {output 2557}
+    stat {output 2419}
+    tx_frame_end {input 1236}
+    tx_ready {output 2743}
+    tx_strobe {output 2117}
+    tx_valid {input 1049}
+    tx_words {input 877}
   }
   sdl_rtx {
-    ack_req {input 657}
-    ack_rx {input 336}
-    ack_sent {output 1152}
-    bc_req {input 252}
-    bc_room {output 379}
-    bc_take {output 438}
-    bc_waiting {input 305}
-    dll_reset_next {input 2463}
+    ack_req {input 695}
+    ack_rx {input 343}
+    ack_sent {output 1087}
+    bc_req {input 241}
+    bc_room {output 370}
+    bc_take {output 423}
+    bc_waiting {input 321}
+    dll_reset_next {input 2449}
     ev {output 2736}
-    fct_req {input 479}
-    fct_take {output 790}
+    fct_req {input 501}
+    fct_take {output 767}
     frame_done {output 2862}
-    frame_end_sent {input 1655}
-    full_rx {input 1914}
-    grant {input 454}
-    grant_take {output 1178}
-    link_up {input 238}
-    mask_change {input 213}
-    nack_rx {input 205}
+    frame_end_sent {input 1691}
+    full_rx {input 1922}
+    grant {input 449}
+    grant_take {output 1107}
+    link_up {input 228}
+    mask_change {input 207}
+    nack_rx {input 197}
     refund {output 1519}
     retry_free_words {output 2430}
-    slot_cut {input 1675}
-    slot_mask {input 300}
-    tx_frame_end {output 1929}
-    tx_ready {input 570}
-    tx_valid {output 2202}
-    tx_words {output 2344}
-    txb_avail {input 690}
-    txb_commit {output 2724}
+    slot_cut {input 1629}
+    slot_mask {input 308}
+    tx_frame_end {output 1964}
+    tx_ready {input 457}
+    tx_valid {output 2151}
+    tx_words {output 2323}
+    txb_avail {input 685}
+    txb_commit {output 2727}
     txb_rollback_valid {output 2722}
     txb_rollback_vc {output 2755}
-    txb_take {output 1016}
-    txb_vc {output 2961}
-    txb_words {input 1340}
+    txb_take {output 937}
+    txb_vc {output 2962}
+    txb_words {input 1363}
   }
   sdl_rrx {
-    ack_req {output 2543}
-    ack_rx {output 2864}
-    ack_sent {input 2048}
-    bc_exit {input 872}
+    ack_req {output 2505}
+    ack_rx {output 2857}
+    ack_sent {input 2113}
+    bc_exit {input 865}
     bc_rx {output 2136}
     dll_reset {input 349}
     ev {output 2714}
     fct_rx {output 2798}
     frame_accepted {output 1493}
-    full_rx {output 1286}
-    link_restart {input 506}
-    link_up {input 238}
-    nack_rx {output 2995}
-    rx_err {input 1273}
-    rx_valid {input 1245}
-    rx_words {input 637}
+    full_rx {output 1278}
+    link_restart {input 497}
+    link_up {input 228}
+    nack_rx {output 3003}
+    rx_err {input 1233}
+    rx_valid {input 1290}
+    rx_words {input 643}
     rxd_valid {output 2814}
     rxd_vc {output 2802}
     rxd_words {output 2276}
   }
   sdl_mac {
-    credit {output 1886}
-    ctrl {input 441}
+    credit {output 1895}
+    ctrl {input 440}
     dll_reset {input 349}
     fct_rx {input 402}
     frame_done {input 338}
-    grant {output 2746}
-    grant_take {input 2022}
-    link_up {input 238}
+    grant {output 2751}
+    grant_take {input 2093}
+    link_up {input 228}
     refund {input 1681}
     retry_free_words {input 770}
-    slot_cut {output 1525}
-    slot_mask {output 2900}
-    slot_read {input 2137}
+    slot_cut {output 1571}
+    slot_mask {output 2892}
+    slot_read {input 2128}
     slot_read_index {input 833}
     slot_read_mask {output 1747}
-    slot_wr {input 980}
-    stat {output 1342}
-    txb_take {input 2184}
-    txb_vc {input 239}
+    slot_wr {input 1002}
+    stat {output 1341}
+    txb_take {input 2263}
+    txb_vc {input 238}
     txb_words_ready {input 311}
   }
   sdl_vcb {
-    bc_exit {output 2328}
-    bc_req {output 2948}
-    bc_room {input 2821}
+    bc_exit {output 2335}
+    bc_req {output 2959}
+    bc_room {input 2830}
     bc_rx {input 1064}
-    bc_take {input 2762}
-    bc_waiting {output 2895}
+    bc_take {input 2777}
+    bc_waiting {output 2879}
     dll_reset {input 349}
     ev {output 2616}
-    fct_req {output 2721}
-    fct_take {input 2410}
-    link_up {input 238}
+    fct_req {output 2699}
+    fct_take {input 2433}
+    link_up {input 228}
     rxd_valid {input 386}
     rxd_vc {input 398}
     rxd_words {input 924}
-    txb_avail {output 2510}
-    txb_commit {input 476}
+    txb_avail {output 2515}
+    txb_commit {input 473}
     txb_rollback_valid {input 478}
     txb_rollback_vc {input 445}
-    txb_take {input 2184}
-    txb_vc {input 239}
-    txb_words {output 1860}
+    txb_take {input 2263}
+    txb_vc {input 238}
+    txb_words {output 1837}
     txb_words_ready {output 2889}
   }
   sdl_mgmt {
-    credit {input 1314}
-    lane_ctrl {output 2435}
-    lane_stat {input 498}
-    link_stat {input 811}
-    mac_ctrl {output 2759}
-    mac_stat {input 1858}
+    credit {input 1305}
+    lane_ctrl {output 2432}
+    lane_stat {input 502}
+    link_stat {input 781}
+    mac_ctrl {output 2760}
+    mac_stat {input 1859}
     rrx_ev {input 486}
     rtx_ev {input 464}
-    slot_read {output 1063}
+    slot_read {output 1072}
     slot_read_index {output 2367}
     slot_read_mask {input 1453}
-    slot_wr {output 2220}
+    slot_wr {output 2198}
     vcb_ev {input 584}
   }
 }
