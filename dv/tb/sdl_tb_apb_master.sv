@@ -24,9 +24,11 @@ module sdl_tb_apb_master #(
   // in every cycle but the last access cycle of a transfer. Both are sampled at the falling
   // edge, where the request and the response of the cycle are settled.
   int unsigned rule_faults = 0;
+  longint unsigned idle_cycles = 0;  // cycles with PSEL low
 
   always @(negedge clk) begin
     bit completing;
+    if (req.psel !== 1'b1) idle_cycles++;
     completing = req.psel && req.penable && rsp.pready === 1'b1;
     if (!(completing && !req.pwrite) && rsp.prdata !== '0) begin
       if (++rule_faults <= 10) begin
@@ -60,54 +62,75 @@ module sdl_tb_apb_master #(
   // same time step. Verilator keeps a set flag for each nonblocking assignment of each
   // inlined copy of a task and tests all of them in every evaluation, which took over 40 %
   // of the top-level run time while every call site drove req itself.
+  typedef struct {
+    bit write;
+    logic [11:0] address;
+    logic [31:0] wdata;
+    logic [3:0] strobe;
+    bit expect_error;
+  } transfer_t;
+
   bit job_pending = 0;
-  bit job_write;
-  logic [11:0] job_address;
-  logic [31:0] job_wdata;
-  logic [3:0] job_strobe;
-  logic [31:0] job_rdata;
-  bit job_expect_error;
+  transfer_t jobs[$];  // driven back to back, one idle cycle after the last
+  transfer_t queued[$];  // collected by queue_write and queue_read for run_queue
+  logic [31:0] done_rdata[$];  // read data of each transfer of the last batch
+  int unsigned done_waits[$];  // wait states of each transfer of the last batch
+  longint unsigned done_idle_cycles = 0;  // idle cycles inside the last batch
 
   // The setup phase is driven at the next clock edge, so a caller that starts an access
-  // right after an edge gets its setup phase sampled at the following one.
+  // right after an edge gets its setup phase sampled at the following one. The setup phase
+  // of the next transfer of a batch follows the last access cycle with PSEL held high.
   initial
     forever begin
-      int unsigned waited;
+      logic [31:0] batch_rdata[$];
+      int unsigned batch_waits[$];
       wait (job_pending);
-      waited = 0;
-      req.psel <= 1'b1;
-      req.penable <= 1'b0;
-      req.pwrite <= job_write;
-      req.paddr <= job_address;
-      req.pwdata <= job_write ? job_wdata : '0;
-      req.pstrb <= job_write ? job_strobe : 4'h0;
-      req.pprot <= pprot;
-      @(posedge clk);
-      req.penable <= 1'b1;
-      forever begin
+      batch_rdata.delete();
+      batch_waits.delete();
+      foreach (jobs[i]) begin
+        int unsigned waited;
+        logic [31:0] rdata;
+        waited = 0;
+        req.psel <= 1'b1;
+        req.penable <= 1'b0;
+        req.pwrite <= jobs[i].write;
+        req.paddr <= jobs[i].address;
+        req.pwdata <= jobs[i].write ? jobs[i].wdata : '0;
+        req.pstrb <= jobs[i].write ? jobs[i].strobe : 4'h0;
+        req.pprot <= pprot;
         @(posedge clk);
-        if (rsp.pready === 1'b1) break;
-        if (++waited == TIMEOUT_CYCLES) begin
-          tb_error($sformatf("%s: no pready for %0d cycles at %03x", NAME, waited, job_address));
-          break;
+        req.penable <= 1'b1;
+        forever begin
+          @(posedge clk);
+          if (rsp.pready === 1'b1) break;
+          if (++waited == TIMEOUT_CYCLES) begin
+            tb_error($sformatf("%s: no pready for %0d cycles at %03x", NAME, waited, jobs[i].address
+                     ));
+            break;
+          end
         end
+        rdata = rsp.prdata;
+        batch_rdata.push_back(rdata);
+        batch_waits.push_back(waited);
+        last_wait_cycles = waited;
+        last_rdata = rdata;
+        if (rsp.pslverr !== jobs[i].expect_error) begin
+          tb_error($sformatf(
+                   "%s: pslverr %b at %03x, expected %b",
+                   NAME,
+                   rsp.pslverr,
+                   jobs[i].address,
+                   jobs[i].expect_error
+                   ));
+        end
+        if (!jobs[i].write && $isunknown(rdata))
+          tb_error($sformatf("%s: unknown read data at %03x", NAME, jobs[i].address));
       end
-      job_rdata = rsp.prdata;
-      last_wait_cycles = waited;
-      last_rdata = job_rdata;
-      if (rsp.pslverr !== job_expect_error) begin
-        tb_error($sformatf(
-                 "%s: pslverr %b at %03x, expected %b",
-                 NAME,
-                 rsp.pslverr,
-                 job_address,
-                 job_expect_error
-                 ));
-      end
-      if (!job_write && $isunknown(job_rdata))
-        tb_error($sformatf("%s: unknown read data at %03x", NAME, job_address));
       req.psel <= 1'b0;
       req.penable <= 1'b0;
+      done_rdata = batch_rdata;
+      done_waits = batch_waits;
+      jobs.delete();
       job_pending = 0;
     end
 
@@ -115,14 +138,33 @@ module sdl_tb_apb_master #(
                          input logic [3:0] strobe, output logic [31:0] rdata,
                          input bit expect_error);
     wait (!job_pending);
-    job_write = write;
-    job_address = address;
-    job_wdata = wdata;
-    job_strobe = strobe;
-    job_expect_error = expect_error;
+    jobs.push_back('{write, address, wdata, strobe, expect_error});
     job_pending = 1;
     wait (!job_pending);
-    rdata = job_rdata;
+    rdata = done_rdata[0];
+  endtask
+
+  // BACK-TO-BACK BATCHES
+  function automatic void queue_write(input logic [11:0] address, input logic [31:0] data,
+                                      input bit expect_error = 0, input logic [3:0] strobe = 4'hF);
+    queued.push_back('{1'b1, address, data, strobe, expect_error});
+  endfunction
+
+  function automatic void queue_read(input logic [11:0] address, input bit expect_error = 0);
+    queued.push_back('{1'b0, address, '0, 4'h0, expect_error});
+  endfunction
+
+  // Results are left in done_rdata and done_waits, one entry per queued transfer.
+  task automatic run_queue();
+    longint unsigned idle_before;
+    wait (!job_pending);
+    jobs = queued;
+    queued.delete();
+    idle_before = idle_cycles;
+    job_pending = 1;
+    wait (!job_pending);
+    done_idle_cycles = idle_cycles - idle_before;
+    @(posedge clk);
   endtask
 
   task automatic write(input logic [11:0] address, input logic [31:0] data,

@@ -1638,6 +1638,336 @@ task automatic test_frame_counts(input int unsigned episodes);
   end
 endtask
 
+// BACK-TO-BACK TRANSFERS
+// A batch goes out with no idle cycle between its transfers, so the setup phase of each one
+// is the cycle after the last access cycle of the one before. A write takes effect at the
+// end of its access phase and a read returns the register as it was in its setup phase, so
+// every read of a batch sees every earlier write, the slot table included.
+typedef struct {
+  logic [11:0] address;
+  bit write;
+  bit check;  // a read whose value the register model gives
+  logic [31:0] expected;
+} batch_entry_t;
+
+batch_entry_t batch[ENDS][$];
+int unsigned batch_count[ENDS] = '{0, 0};
+int unsigned batch_transfers[ENDS] = '{0, 0};
+int unsigned batch_reads_checked[ENDS] = '{0, 0};
+
+// Registers the model can predict while both ends are stopped: RW registers, CONFIG and
+// the counters, which clear on a write and count nothing on a stopped link.
+function automatic logic [31:0] quiet_value(input int unsigned which, input logic [11:0] address);
+  sdl_tb_register_t entry;
+  if (!reg_model[which].mapped(address)) return '0;
+  entry = reg_model[which].lookup(address);
+  if (entry.access == ACCESS_COUNTER) return '0;
+  return reg_model[which].expected(address);
+endfunction
+
+function automatic void batch_write(input int unsigned which, input logic [11:0] address,
+                                    input logic [31:0] data, input logic [3:0] strobe = 4'hF);
+  bit error = !reg_model[which].mapped(address);
+  // a merge of bytes could leave SLOT_PERIOD at an unsupported 1 or 2
+  if (address == SLOT_PERIOD) strobe = 4'hF;
+  if (which == 0) u_apb_a.queue_write(address, data, error, strobe);
+  else u_apb_b.queue_write(address, data, error, strobe);
+  if (!error) reg_model[which].write(address, data, strobe);
+  batch[which].push_back('{address, 1'b1, 1'b0, '0});
+endfunction
+
+function automatic void batch_read(input int unsigned which, input logic [11:0] address,
+                                   input bit check = 1);
+  bit error = !reg_model[which].mapped(address);
+  if (which == 0) u_apb_a.queue_read(address, error);
+  else u_apb_b.queue_read(address, error);
+  batch[which].push_back('{address, 1'b0, check, quiet_value(which, address)});
+endfunction
+
+task automatic batch_run(input int unsigned which, input string context_text);
+  logic [31:0] rdata[$];
+  int unsigned waits[$];
+  longint unsigned idle;
+  string sequence_text;
+  if (which == 0) begin
+    u_apb_a.run_queue();
+    rdata = u_apb_a.done_rdata;
+    waits = u_apb_a.done_waits;
+    idle  = u_apb_a.done_idle_cycles;
+  end else begin
+    u_apb_b.run_queue();
+    rdata = u_apb_b.done_rdata;
+    waits = u_apb_b.done_waits;
+    idle  = u_apb_b.done_idle_cycles;
+  end
+  if (idle != 0)
+    tb_error(
+        $sformatf(
+        "%s: %0d idle cycles inside a back-to-back batch (%s)", end_name(which), idle, context_text
+        ));
+  if (rdata.size() != batch[which].size()) begin
+    tb_error($sformatf(
+             "%s: %0d results for a batch of %0d transfers (%s)",
+             end_name(
+                 which
+             ),
+             rdata.size(),
+             batch[which].size(),
+             context_text
+             ));
+    batch[which].delete();
+    return;
+  end
+  batch_count[which]++;
+  foreach (batch[which][i]) begin
+    batch_entry_t entry = batch[which][i];
+    batch_transfers[which]++;
+    if (entry.check) batch_reads_checked[which]++;
+    sequence_text = {
+      sequence_text,
+      i == 0 ? "" : ", ",
+      entry.write ? "W " : "R ",
+      reg_model[which].name_of(entry.address)
+    };
+    if (entry.check && rdata[i] !== entry.expected) begin
+      tb_error($sformatf(
+               "%s: %s reads %08x, expected %08x, transfer %0d of the back-to-back batch %s (%s)",
+               end_name(
+                   which
+               ),
+               reg_model[which].name_of(
+                   entry.address
+               ),
+               rdata[i],
+               entry.expected,
+               i,
+               sequence_text,
+               context_text
+               ));
+    end
+    if (mgmt_check_waits && waits[i] != 0) begin
+      tb_error($sformatf(
+               "%s: %s took %0d wait states in a back-to-back batch (%s)",
+               end_name(
+                   which
+               ),
+               reg_model[which].name_of(
+                   entry.address
+               ),
+               waits[i],
+               context_text
+               ));
+    end
+  end
+  batch[which].delete();
+endtask
+
+// Random data, within the writable fields half of the time and over all 32 bits otherwise.
+function automatic logic [31:0] field_value(input int unsigned which, input logic [11:0] address,
+                                            input sdl_tb_rand rng);
+  logic [31:0] value = 32'(rng.next());
+  if (rng.percent(50)) value &= reg_model[which].lookup(address).writable;
+  // the internal timer does not support periods of 1 and 2 cycles
+  if (address == SLOT_PERIOD && value[19:0] inside {20'd1, 20'd2}) value[19:0] = 20'd3;
+  return value;
+endfunction
+
+function automatic logic [3:0] random_strobe(input sdl_tb_rand rng);
+  return rng.percent(50) ? 4'hF : 4'(rng.below(16));
+endfunction
+
+// Every RW register but LANE_CTRL: a read behind one write, behind two writes, and behind a
+// write of other bytes.
+task automatic back_to_back_registers(input int unsigned which, input sdl_tb_rand rng);
+  sdl_tb_register_t entry;
+  foreach (reg_model[which].registers[i]) begin
+    entry = reg_model[which].registers[i];
+    if (entry.access != ACCESS_RW || entry.address[11:8] == 4'h1) continue;
+    if (entry.address >= slot_mask(0)) continue;
+    batch_write(which, entry.address, field_value(which, entry.address, rng));
+    batch_read(which, entry.address);
+    batch_write(which, entry.address, field_value(which, entry.address, rng));
+    batch_write(which, entry.address, field_value(which, entry.address, rng), random_strobe(rng));
+    batch_read(which, entry.address);
+    batch_write(which, entry.address, field_value(which, entry.address, rng), random_strobe(rng));
+    batch_read(which, entry.address);
+    batch_read(which, entry.address);
+    batch_run(which, "RW register");
+  end
+endtask
+
+// Every slot table entry, read right behind a write to it, and its neighbours read right
+// behind a write to the entry and right behind a write to themselves.
+task automatic back_to_back_slots(input int unsigned which, input sdl_tb_rand rng);
+  int unsigned next, previous;
+  for (int unsigned s = 0; s < SLOTS; s++) begin
+    next = (s + 1) % SLOTS;
+    previous = (s + SLOTS - 1) % SLOTS;
+    batch_write(which, slot_mask(s), field_value(which, slot_mask(s), rng));
+    batch_read(which, slot_mask(s));
+    batch_read(which, slot_mask(next));
+    batch_read(which, slot_mask(previous));
+    batch_write(which, slot_mask(s), field_value(which, slot_mask(s), rng));
+    batch_read(which, slot_mask(next));
+    batch_read(which, slot_mask(s));
+    batch_write(which, slot_mask(s), field_value(which, slot_mask(s), rng));
+    batch_write(which, slot_mask(next), field_value(which, slot_mask(next), rng));
+    batch_read(which, slot_mask(s));
+    batch_read(which, slot_mask(next));
+    batch_write(which, slot_mask(s), field_value(which, slot_mask(s), rng));
+    batch_write(which, slot_mask(s), field_value(which, slot_mask(s), rng), random_strobe(rng));
+    batch_read(which, slot_mask(s));
+    batch_run(which, $sformatf("slot table at entry %0d", s));
+  end
+endtask
+
+function automatic bit live_register(input int unsigned which, input logic [11:0] address);
+  return reg_model[which].mapped(address) && reg_model[which].lookup(address).live;
+endfunction
+
+// Random batches over the slot table, CONFIG and unmapped words, with the other RW
+// registers and the counters on a stopped link. With the link up the registers that the
+// hardware changes are read and written as well, and only the response rules apply to them.
+task automatic back_to_back_random(input int unsigned which, input sdl_tb_rand rng,
+                                   input int unsigned batches, input bit quiet);
+  sdl_tb_register_t entry;
+  logic [11:0] others[$];
+  logic [11:0] address;
+  int unsigned length;
+  int unsigned kind;
+  foreach (reg_model[which].registers[i]) begin
+    entry = reg_model[which].registers[i];
+    if (entry.address >= slot_mask(0)) continue;
+    if (entry.address == CONFIG) others.push_back(entry.address);
+    else if (quiet && entry.address[11:8] != 4'h1 &&
+             (entry.access == ACCESS_RW || entry.access == ACCESS_COUNTER))
+      others.push_back(entry.address);
+    else if (!quiet && entry.live) others.push_back(entry.address);
+  end
+  repeat (batches) begin
+    length = rng.range(2, 16);
+    repeat (length) begin
+      kind = rng.below(10);
+      case (kind)
+        0, 1, 2, 3, 4: address = slot_mask(rng.below(SLOTS));
+        5, 6, 7, 8: address = others[rng.below(others.size())];
+        default: begin
+          do address = 12'(4 * rng.below(1024)); while (reg_model[which].mapped(address));
+        end
+      endcase
+      if (rng.percent(50))
+        batch_write(which, address, field_value(which, address, rng), random_strobe(rng));
+      else batch_read(which, address, quiet || !live_register(which, address));
+    end
+    batch_run(which, quiet ? "random batch, link stopped" : "random batch, link up");
+  end
+endtask
+
+// LANE_CTRL of one end, with the far end stopped, back to zero at the end.
+task automatic back_to_back_lane_control(input int unsigned which, input sdl_tb_rand rng);
+  for (int l = 0; l < NL; l++) begin
+    batch_write(which, lane_ctrl(l), field_value(which, lane_ctrl(l), rng));
+    batch_read(which, lane_ctrl(l));
+    batch_write(which, lane_ctrl(l), field_value(which, lane_ctrl(l), rng));
+    batch_write(which, lane_ctrl(l), field_value(which, lane_ctrl(l), rng), random_strobe(rng));
+    batch_read(which, lane_ctrl(l));
+    batch_write(which, lane_ctrl(l), 0);
+    batch_read(which, lane_ctrl(l));
+    batch_run(which, "LANE_CTRL");
+  end
+endtask
+
+// RW registers other than LANE_CTRL back to their reset values.
+task automatic restore_registers(input int unsigned which);
+  sdl_tb_register_t entry;
+  foreach (reg_model[which].registers[i]) begin
+    entry = reg_model[which].registers[i];
+    if (entry.access == ACCESS_RW && entry.address[11:8] != 4'h1)
+      mgmt_write(which, entry.address, entry.reset_value);
+  end
+endtask
+
+task automatic test_back_to_back();
+  sdl_tb_rand rng[ENDS];
+  bit ticks_done = 0;
+  rng[0] = new(seed, 32'hB2B0);
+  rng[1] = new(seed, 32'hB2B1);
+  power_up(20);
+  cycles(10);
+  fork
+    for (int l = 0; l < NL; l++) mgmt_write(0, lane_ctrl(l), 0);
+    for (int l = 0; l < NL; l++) mgmt_write(1, lane_ctrl(l), 0);
+  join
+  cycles(1_200);
+  for (int e = 0; e < ENDS; e++)
+    for (int l = 0; l < NL; l++) expect_register(e, lane_status(l), LS_DISABLED, '1, "stopped");
+
+  // both ends stopped
+  fork
+    begin
+      back_to_back_registers(0, rng[0]);
+      back_to_back_slots(0, rng[0]);
+      back_to_back_random(0, rng[0], 60, 1);
+      restore_registers(0);
+    end
+    begin
+      back_to_back_registers(1, rng[1]);
+      back_to_back_slots(1, rng[1]);
+      back_to_back_random(1, rng[1], 60, 1);
+      restore_registers(1);
+    end
+  join
+  for (int e = 0; e < ENDS; e++) begin
+    back_to_back_lane_control(e, rng[e]);
+    wait_lanes_disabled(e);
+  end
+  for (int e = 0; e < ENDS; e++) check_model_values(e, "after the back-to-back batches");
+
+  // link up with traffic, slots moving on slot_tick at end a and on a short timer at end b
+  fork
+    for (int l = 0; l < NL; l++) mgmt_write(0, lane_ctrl(l), 1);
+    for (int l = 0; l < NL; l++) mgmt_write(1, lane_ctrl(l), 1);
+  join
+  wait_link_up(50_000, "lanes started");
+  for (int e = 0; e < ENDS; e++) check_link_up(e);
+  mgmt_write(0, SLOT_CTRL, 1);
+  mgmt_write(1, SLOT_PERIOD, 150);
+  set_traffic(1, 128, 30, 80);
+  fork
+    begin
+      fork
+        for (int k = 0; k < 10; k++) begin
+          back_to_back_slots(0, rng[0]);
+          back_to_back_random(0, rng[0], 20, 0);
+        end
+        for (int k = 0; k < 10; k++) begin
+          back_to_back_slots(1, rng[1]);
+          back_to_back_random(1, rng[1], 20, 0);
+        end
+      join
+      ticks_done = 1;
+    end
+    while (!ticks_done) pulse_slot_tick(0, 1);
+  join
+  fork
+    restore_registers(0);
+    restore_registers(1);
+  join
+  drain(200_000);
+  for (int e = 0; e < ENDS; e++) begin
+    check_model_values(e, "after traffic");
+    tb_note($sformatf(
+            "%s: %0d back-to-back batches, %0d transfers, %0d reads checked",
+            end_name(
+                e
+            ),
+            batch_count[e],
+            batch_transfers[e],
+            batch_reads_checked[e]
+            ));
+  end
+endtask
+
 task automatic run_mgmt_test(output bit found);
   found = 1;
   case (test_name)
@@ -1654,6 +1984,7 @@ task automatic run_mgmt_test(output bit found);
     "same_cycle": test_same_cycle();
     "slot_mask_write": test_slot_mask_write();
     "frame_counts": test_frame_counts(12);
+    "apb_back_to_back": test_back_to_back();
     default: found = 0;
   endcase
 endtask
