@@ -1766,7 +1766,8 @@ endtask
 function automatic logic [31:0] field_value(input int unsigned which, input logic [11:0] address,
                                             input sdl_tb_rand rng);
   logic [31:0] value = 32'(rng.next());
-  if (rng.percent(50)) value &= reg_model[which].lookup(address).writable;
+  if (rng.percent(50) && reg_model[which].mapped(address))
+    value &= reg_model[which].lookup(address).writable;
   // the internal timer does not support periods of 1 and 2 cycles
   if (address == SLOT_PERIOD && value[19:0] inside {20'd1, 20'd2}) value[19:0] = 20'd3;
   return value;
