@@ -247,7 +247,3 @@ Weaknesses found by reasoning or by unit harnesses
   those swaps pass the receiver's checks was not worked out. Starting the CRC-16 from a
   value that depends on the start word's type would close the case. That is a change of
   the protocol's frame check, so it was not made.
-- The APB master of the testbench leaves an idle cycle between transfers, so a read of a
-  slot table entry right behind a write to it is never driven at the top level. The read
-  port's forwarding of that write is checked only in the ``sdl_mac`` unit testbench and by
-  an assertion in ``sdl_mac_slot``.

@@ -799,9 +799,14 @@ The master also checks the response rules of :doc:`interface` ("APB port") at th
 edge of every cycle, in every top-level test and from the start of the simulation. It
 reports ``prdata`` other than zero in any cycle that is not the last access cycle of a read
 (wait states included), and ``pslverr`` high in any cycle that is not the last access cycle
-of a transfer. The master always leaves one idle cycle between its transfers, so a read
-right behind a write is not driven at the top level. The slot table read port that such a
-read relies on is checked in the ``sdl_mac`` unit testbench instead (see :doc:`mac`).
+of a transfer. Its ``read`` and ``write`` tasks leave one idle cycle between transfers.
+A test can also queue a batch of transfers, which the master drives back to back as APB4
+allows: the setup phase of each transfer is the cycle after the last access cycle of the
+one before, with ``psel`` held high. The response rules, the ``pslverr`` expectation and
+the wait-state record apply to every transfer of a batch. The master also counts the
+cycles with ``psel`` low inside a batch, and ``apb_back_to_back`` requires none, so a read
+right behind a write is driven at the top level. The slot table read port that such a
+read relies on is also checked in the ``sdl_mac`` unit testbench (see :doc:`mac`).
 
 Forged credit and frame starts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -995,6 +1000,25 @@ Tests
      - at each end FRAMES_OK equals the data, FCT and broadcast frames sent for the first
        time on the far stream, and FRAMES_RESENT equals the data and FCT frames closed
        again by an END on its own stream
+   * - ``apb_back_to_back``
+     - batches of transfers with no idle cycle between them, with random data (inside the
+       writable fields for half of the writes, over all 32 bits for the rest) and a random
+       byte strobe on some writes. With both ends stopped: for every RW register other than
+       LANE_CTRL, a read right behind a write, a read behind two writes and two reads behind
+       a write; for every slot table entry, a write followed at once by reads of the entry
+       and both neighbours, a write followed by reads of the next entry and the entry,
+       writes to the entry and the next one followed by reads of both, and a read behind
+       two writes; 60 random batches of 2 to 16 transfers over the slot table, the other RW
+       registers, CONFIG, the counters and unmapped words; LANE_CTRL one end at a time.
+       Then the link up with traffic, the slot moving on ``slot_tick`` at end a and on a
+       150-cycle timer at end b, the slot table sequences ten times at each end, and random
+       batches that also read and write the registers that the hardware changes
+     - every checked read returns what the register model holds after every earlier write
+       of its batch (writable fields, reserved bits zero, counters zero after a write,
+       CONFIG unchanged, zero at unmapped words); PSLVERR exactly on unmapped words; no
+       wait state and no idle cycle inside a batch; the response rules in every cycle; the
+       arbiter model's grant checks while the slot table is rewritten; all traffic
+       delivered; RW registers as the model after the drain
 
 Each check of the tests up to ``lane_control`` was made to fail once with a deliberately
 wrong expectation in a scratch copy of the tests. The exception is the check that no
@@ -1002,9 +1026,10 @@ FRAMES_LOST interrupt follows a peer reset that flushed nothing, because every p
 in these tests flushes frames. The slot mask check failed on m27 of the mutant table, which
 dropped every slot table write. The checks of ``frame_counts`` have not been made to fail.
 
-The checks of ``pprot``, ``credit_violation`` and ``same_cycle`` were each run once against
-a deliberate fault placed in a copy of ``rtl/``, with the small top-level testbench built
-from that copy. The table gives the fault and the first error that the test reported.
+The checks of ``pprot``, ``credit_violation``, ``same_cycle`` and ``apb_back_to_back`` were
+each run once against a deliberate fault placed in a copy of ``rtl/``, with the small
+top-level testbench built from that copy. The table gives the fault and the first error
+that the test reported.
 
 .. list-table::
    :header-rows: 1
@@ -1030,6 +1055,15 @@ from that copy. The table gives the fault and the first error that the test repo
        ``count_q <= '0;``, so a clear drops an event of its own cycle
      - FAIL with 1 error: ``end b: LANE_LOS(0) cleared in the cycle of its event is 0,
        expected 1 to 1 (the event is kept)``
+   * - ``apb_back_to_back``
+     - ``rtl/sdl_mac.sv``, the module is renamed and placed inside a wrapper of the same
+       ports that keeps its own copy of the slot table from ``slot_wr``. When the table
+       read port addresses an entry in the cycle of a ``slot_wr`` to that entry, the
+       wrapper returns the entry as it was before the write, so the read port loses its
+       forwarding of a write in the same cycle
+     - FAIL with 1,829 errors, the first ``end b: SLOT_MASK(0) reads 00000003, expected
+       00000000, transfer 1 of the back-to-back batch W SLOT_MASK(0), R SLOT_MASK(0)``.
+       ``registers`` 31 and ``slot_mask_write`` 61 passed on the same copy
 
 ``frame_counts`` runs seeds 63 to 67 in the large list. All five passed in ``make
 coverage`` on the RTL that counts FRAMES_RESENT from the END words placed on the lanes,
