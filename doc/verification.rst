@@ -1065,6 +1065,11 @@ that the test reported.
        00000000, transfer 1 of the back-to-back batch W SLOT_MASK(0), R SLOT_MASK(0)``.
        ``registers`` 31 and ``slot_mask_write`` 61 passed on the same copy
 
+The idle-cycle check of ``apb_back_to_back`` was run once with a scratch copy of the APB
+master that drove ``psel`` low for one cycle between the transfers of a batch. The test
+failed with 1,952 errors, the first ``end a: 7 idle cycles inside a back-to-back batch (RW
+register)``.
+
 ``frame_counts`` runs seeds 63 to 67 in the large list. All five passed in ``make
 coverage`` on the RTL that counts FRAMES_RESENT from the END words placed on the lanes,
 last in the ``.ci/run`` of commit ``c69338c``, and they have left the known-failure list. On the RTL before, seed 63 read
