@@ -200,30 +200,30 @@ Weaknesses found by reasoning or by unit harnesses
 - The VC buffers take 45 % of the large build's standard cells (79,210 of 176,885, ``make
   synth-units`` on ``c69338c``), against 55 % with the earlier store. A buffer is still
   4,400 to 5,800 cells beside its RAM.
-- ``sdl_rtx``: a NACK input reaches ``grant_take`` in the same cycle, 1,463 ps inside the
-  unit of the large build, which leaves +354 ps between its unit port budgets before wires
+- ``sdl_rtx``: a NACK input reaches ``grant_take`` in the same cycle, 1,646 ps inside the
+  unit of the large build, which leaves +250 ps between its unit port budgets before wires
   (``make synth-unit-budgets`` on the netlist of ``make synth-units-large`` on
-  ``45ae453``, constraint file of ``2ce4b8a``). On older RTL the same input to ``txb_take``
+  ``bb579bc``, constraint file of ``fc9eadd``). On older RTL the same input to ``txb_take``
   was the worst path, at 1,616 ps and +304 ps, and after detailed placement in ``make
   pnr`` that path had +540 ps (1,380 ps inside the unit, slow corner, ideal clocks). The
   routed run of ``sdl_rtx`` on the RTL of ``98edef6``, with the earlier constraint file (a
   50 ps minimum input delay and no clock tree allowance), ended with +149.3 ps at
   ``grant_take``, about 410 ps of the path being hold buffers behind ``nack_rx``
   (:doc:`implementation`). The present constraint file gives unit inputs a minimum input
-  delay of 350 ps for that reason. A register on ``nack_rx`` would remove the path, but it
+  delay of 150 ps for that reason. A register on ``nack_rx`` would remove the path, but it
   adds one cycle from NACK arrival to the resend. ``retry_timing`` (``make test-dll``)
   measured that step at 2 cycles in the large build and 2 to 3 in the small build, against
   the 3 of the retry budget, so the register would put the small build over its budget and
   was not added.
 - The path from ``sdl_rtx`` through ``grant_take`` into the held-word counters of
-  ``sdl_mac`` has 499 ps of slack in the unit reports of ``make synth-unit-budgets`` on the
-  netlist of ``make synth-units-large`` on ``45ae453`` (+492.3 ps in the build top), before
+  ``sdl_mac`` has 309 ps of slack in the unit reports of ``make synth-unit-budgets`` on the
+  netlist of ``make synth-units-large`` on ``bb579bc`` (+282.2 ps in the build top), before
   placement. With the clock tree allowance and ideal clocks, the unit port budgets leave
-  +591 ps of it in ``sdl_rtx`` and -92 ps in ``sdl_mac``, and ``make
-  synth-sdc-check-large`` shows -92.1 ps on ``sdl_mac``. The capture clock tree of
+  +472 ps of it in ``sdl_rtx`` and -163 ps in ``sdl_mac``, and ``make
+  synth-sdc-check-large`` shows -163.1 ps on ``sdl_mac``. The capture clock tree of
   ``sdl_mac`` gives the 300 ps back after clock tree synthesis, and the routed ``sdl_mac``
   met its budgets with +132.2 ps of setup slack at the slow corner (``make pnr``). The
-  ``nack_rx``, ``grant``, ``mask_change``, ``txb_avail`` and ``link_up`` registers reach the
+  ``nack_rx``, ``grant``, ``mask_change``, ``link_up`` and ``txb_avail`` registers reach the
   same counters through ``sdl_rtx`` across three units. The budgets hold every such path to
   one period (:doc:`implementation`, Constraints). In the earlier layout of ``sdl_rtx``
   (earlier constraint file) the NACK path to ``grant_take`` ended with 168 ps less slack
