@@ -32,8 +32,11 @@ are in the README and in :doc:`verification`.
 - The unit port budgets add up to one period on every connection between units, but they
   leave out the wire between two blocks and the skew between their clock trees, and the
   assembled codec has not been timed from the routed blocks. The budget table was written
-  from the RTL of ``45ae453`` and must be written again when the logic behind a unit port
-  changes, which nothing checks.
+  from the RTL of ``bb579bc``, and ``make synth-unit-budgets-check`` passed on it. That
+  check runs outside CI. Any change of the RTL, even of an assertion alone, moves Yosys's
+  mapping of every unit a little and with it many entries (98 of 138 after one such
+  change), so after each RTL change the table must be written again and the blocks laid
+  out again.
 - Only one seed of one test runs on a netlist (``traffic_short`` seed 19).
   ``make -j2 gls-small gls-large JOBS=2`` passed on the netlists that ``make synth``
   wrote from the RTL of ``45ae453``, in 14 minutes (:doc:`verification`, section

@@ -80,7 +80,7 @@ On four cores `.ci/run` took 17 minutes (997 s on commit 1fbe190, beside block l
 | `make formal` | SymbiYosys proofs of the deskew FIFO, the elastic buffer (one clock and two free clocks) and the MAC credit rule, bounded proofs of the resend stream of `sdl_rtx` (12 cycles at 3-bit numbers, 15 cycles at 2-bit numbers, which hold a wrap) and of delivery, FCTs and NACK time in `sdl_rrx` (15 cycles at 3-bit numbers, 16 at 2-bit numbers), and their simulation twins in Verilator |
 | `make formal-deep` | the resend proof of `sdl_rtx` at 14 cycles, which reaches the second payload word of a resent frame, the unbounded resend proof at 2-bit numbers, and the extended receive proof of `sdl_rrx` (received ACK, NACK and FULL, broadcasts, frames held open across a NACK, `link_up` falling, 18 cycles) with its simulation twin; about 20 minutes on one core (not part of CI) |
 | `make mutants-ci` | the mutants of every unit from `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of `rtl/` against its test (`make mutants` runs the same rows). Rows whose equivalence proof runs outside CI are only listed, and `bash dv/mutants/prove_mgmt.sh m29 m30` proves them |
-| `make synth`, `make synth-units`, `make synth-unit-budgets`, `make synth-sdc-check` | synthesis and timing for ASAP7, cells per unit, the table of unit port budgets, and the one SDC loaded on every unit (not part of CI) |
+| `make synth`, `make synth-units`, `make synth-unit-budgets`, `make synth-unit-budgets-check`, `make synth-sdc-check` | synthesis and timing for ASAP7, cells per unit, the table of unit port budgets and a check that it is that of the present netlist, and the one SDC loaded on every unit (not part of CI) |
 | `make pnr`, `make pnr-all` | one unit (`PNR_BLOCK`, `sdl_lane` by default), or every unit of the layout plan with one table, through the stock layout flow to routed nets, with setup and hold at both corners (not part of CI) |
 | `make gls` | the `make synth` netlist of each build: the check from X in Icarus that every control output is known after reset, and the top-level test `traffic_short` on the netlist (not part of CI) |
 | `make model` | the Murphi models of the retry protocol (needs the `rumur` package, not part of CI) |
