@@ -469,10 +469,14 @@ endtask
 // is opened. In the large build its source runs a little slower than the link, so the words
 // ready fall from a full buffer through every count down to a few. In the small build the
 // source outruns the link and the 128-word buffer stays full. A frame is judged when the top VC was
-// allowed in every slot and had at least 64 words ready in every state cycle that may
-// have decided it (at most 17 cycles before its SDF is decoded, from the model's pipeline
-// figures and window): it must go to the top VC and carry 64 words. Credit is ample, because
-// the far end returns it at once and its buffer is twice the TX buffer.
+// allowed in every slot and had at least one word ready in every state cycle that may have
+// decided it (at most 17 cycles before its SDF is decoded, from the model's pipeline figures
+// and window): it must go to the top VC. With at least 64 words ready it must also carry 64
+// words. In the small build the top VC has just under 64 words ready right after each of its
+// own frames, so a winner judged only at 64 words would skip the frames that an arbiter
+// counting its taken words twice gives away. Credit is ample, because the far end returns it
+// at once and its buffer is twice the TX buffer, and every judged frame checks this against
+// the far credit that end A had surely received.
 localparam int unsigned TOP_VC = NV > 2 ? 3 : 1;
 localparam int unsigned TOP_ROUNDS = 8;
 localparam int unsigned TOP_MIN_CHECKED = 40;
@@ -483,8 +487,10 @@ localparam int unsigned TOP_STATE_EARLY = 24;  // state cycles of the model's wi
 
 bit top_scanning = 0;
 int unsigned top_checked = 0;
+int unsigned top_full_checked = 0;  // judged frames with a full frame ready
 int unsigned top_lost = 0;
 int unsigned top_short = 0;
+int unsigned top_low_credit = 0;
 int unsigned top_lost_to[MAX_VCS];
 
 function automatic bit top_allowed_throughout(input longint unsigned start);
@@ -494,11 +500,13 @@ function automatic bit top_allowed_throughout(input longint unsigned start);
 endfunction
 
 // Frames on end A's wire, judged as they close. Words ready in a state cycle are at least
-// the words accepted before the earliest one less every top VC word of earlier frames.
+// the words accepted before the earliest one less every top VC word of earlier frames, and
+// credit is at least the far credit acknowledged by then less the same words.
 task automatic top_scan();
   int unsigned next = u_arbiter_a.frames.size();
   longint unsigned top_sent = u_arbiter_a.sent[TOP_VC];
   longint ready_low;
+  longint credit_low;
   longint unsigned start;
   int unsigned vc;
   int unsigned words;
@@ -514,8 +522,20 @@ task automatic top_scan();
           )) begin
         ready_low = longint'(u_arbiter_a.accepted_at[(start-TOP_STATE_EARLY-2)%TOP_HISTORY][TOP_VC]) -
             longint'(top_sent);
-        if (ready_low >= longint'(MAX_FRAME_WORDS)) begin
+        credit_low = u_arbiter_a.acked_words(TOP_VC, start - TOP_STATE_EARLY) - longint'(top_sent);
+        if (ready_low >= 1) begin
           top_checked++;
+          if (ready_low >= longint'(MAX_FRAME_WORDS)) top_full_checked++;
+          if (credit_low < longint'(MAX_FRAME_WORDS)) begin
+            top_low_credit++;
+            if (top_low_credit <= 5)
+              tb_error($sformatf(
+                       "frame from cycle %0d: vc%0d credit is only known to be %0d words, below one frame",
+                       start,
+                       TOP_VC,
+                       credit_low
+                       ));
+          end
           if (vc != TOP_VC) begin
             top_lost++;
             top_lost_to[vc]++;
@@ -528,7 +548,7 @@ task automatic top_scan();
                        TOP_VC,
                        ready_low
                        ));
-          end else if (words != MAX_FRAME_WORDS) begin
+          end else if (ready_low >= longint'(MAX_FRAME_WORDS) && words != MAX_FRAME_WORDS) begin
             top_short++;
             if (top_short <= 5)
               tb_error($sformatf(
@@ -577,10 +597,14 @@ task automatic test_top_priority();
     cycles(3 * FRAME_CYCLES);
     open_all_slots();
     cycles(TOP_RUN_CYCLES);
-    tb_note(
-        $sformatf(
-        "round %0d: %0d frames judged, %0d lost, %0d short", round, top_checked, top_lost, top_short
-        ));
+    tb_note($sformatf(
+            "round %0d: %0d frames judged (%0d with a full frame ready), %0d lost, %0d short",
+            round,
+            top_checked,
+            top_full_checked,
+            top_lost,
+            top_short
+            ));
   end
   top_scanning = 0;
   cycles(2);
@@ -589,9 +613,10 @@ task automatic test_top_priority();
     if (top_lost_to[v] != 0)
       tb_note($sformatf("vc%0d took %0d of the judged frames", v, top_lost_to[v]));
   tb_note($sformatf(
-          "top level vc%0d: %0d frames judged, %0d went to other VCs, %0d shorter than %0d words",
+          "top level vc%0d: %0d frames judged, %0d of them with a full frame ready, %0d went to other VCs, %0d shorter than %0d words",
           TOP_VC,
           top_checked,
+          top_full_checked,
           top_lost,
           top_short,
           MAX_FRAME_WORDS
@@ -599,6 +624,14 @@ task automatic test_top_priority();
   if (top_checked < TOP_MIN_CHECKED)
     tb_error($sformatf("only %0d frames judged, at least %0d needed", top_checked, TOP_MIN_CHECKED
              ));
+  if (top_full_checked < TOP_MIN_CHECKED)
+    tb_error($sformatf(
+             "only %0d frames judged with a full frame ready, at least %0d needed",
+             top_full_checked,
+             TOP_MIN_CHECKED
+             ));
+  if (top_low_credit != 0)
+    tb_error($sformatf("%0d judged frames without a full frame of credit", top_low_credit));
   if (top_lost != 0 || top_short != 0)
     tb_error($sformatf("%0d frames lost and %0d cut short of %0d", top_lost, top_short, top_checked
              ));
