@@ -255,8 +255,7 @@ test name and seed. A watchdog fails a test that runs past its cycle limit
        many retry episodes as bit flips
 
 A test that fails is listed in ``dv/tests/cases/known_fail.list`` (``known_fail_large.list``
-for the large build) with its reason. On the present RTL they hold ``qos_share_random`` (small
-build), ``qos_top_priority``, ``lane_loss_take`` and ``nack_mask_change`` (large build).
+for the large build) with its reason. On the present RTL both lists are empty.
 
 Multi-lane tests
 ~~~~~~~~~~~~~~~~
@@ -1593,10 +1592,13 @@ large-build tests of `Failures traced in the large build`_ are among them.
        slower than the link (25 % idle cycles), so its words ready fall from a full
        buffer to a few. In the small build the source outruns the link and the 128-word
        buffer stays full
-     - a frame is judged when the top VC was allowed in every slot and had at least 64
-       words ready (words accepted before the earliest state cycle, 24 cycles ahead of the
+     - a frame is judged when the top VC was allowed in every slot and had at least one
+       word ready (words accepted before the earliest state cycle, 24 cycles ahead of the
        SDF, less its earlier frames) in every state cycle that may have decided it. Every
-       judged frame goes to the top VC and has 64 words, and at least 40 are judged
+       judged frame goes to the top VC, and one judged with at least 64 words ready has 64
+       words. At least 40 frames are judged, and at least 40 with 64 words ready. The far
+       credit acknowledged by the earliest state cycle, less the top VC's earlier frames,
+       must cover 64 words at every judged frame
    * - ``qos_share_100m``
      - as ``qos_share`` over the 100 m cable, with ``slot_tick`` every 499 cycles
      - as ``qos_share``. Each reservation is at most a quarter of the link, below the
@@ -1646,6 +1648,33 @@ data frame stretch it on the PHY.
 The offset of a boundary is taken from the SDF of the frame on the PHY in the boundary
 cycle, so the frame seen there may already be one that the boundary cuts short.
 ``+QOS_TRACE`` prints every slot case with its frame and start latency.
+
+In the small build the top VC of ``qos_top_priority`` has just under 64 words ready (63
+with seed 90) right after each of its own frames, and an arbiter that counts the taken
+words twice gives exactly those frames away. We therefore judge the winner from one word
+ready and the length from 64. With both judged from 64 words ready, the test passed in the
+small build on the RTL before the MAC counted each taken word once (the parent of commit
+``a7eb644``). The ``qos_`` tests of both lists were run with ``dv/run_tests.sh`` on that RTL
+and on the present one, each with its seed from the list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Present RTL
+     - RTL with the taken words counted twice
+   * - ``qos_top_priority`` 90, small build
+     - passed, 240 frames judged, 121 of them with 64 words ready
+     - failed, 119 of the 240 judged frames went to VC0
+   * - ``qos_top_priority`` 90, large build
+     - passed, 171 frames judged, 85 of them with 64 words ready
+     - failed, 43 of 591 judged frames went to other VCs and 89 of 179 were short
+   * - ``qos_share_random`` 91, small build
+     - passed
+     - failed, VC0 share 0.5000 against 0.5938
+   * - the other ``qos_`` tests of both lists
+     - passed
+     - passed
 
 Results
 ~~~~~~~
@@ -1710,6 +1739,12 @@ Limits of the check
   a time, so a larger pile-up cannot be forced from the ports.
 - The share is judged in payload words. With saturated VCs every frame carries 64 words,
   so the frame counts give the same shares.
+- The lower bound on words ready also takes off the words of the VC's frames that ended
+  in the last 24 cycles, which the MAC held twice before it counted each taken word once.
+  The present MAC holds only words not yet taken, so the bound is lower than it needs to
+  be and a frame given away right after one of the top VC's own frames passes the check.
+  On the RTL before that change the model found no fault in ``qos_top_priority`` 90 of
+  the small build (268 frames checked), while the test's own judge found 119 frames lost.
 - Around retry episodes, resets and lane loss the check is weaker or skips frames, by the
   rules above. After a peer reset only priority levels are checked.
 
