@@ -70,13 +70,6 @@ Not yet tested
   this model both lists passed in full with coverage in the ``.ci/run`` of commit
   ``c69338c`` (59 runs of the small build's list in ``make test-top`` and 105 of the large
   build's list in ``make test-large``).
-- The top-level arbiter model still takes the words of a VC's frames that ended in the
-  last 24 cycles off its lower bound on words ready, as the MAC held them before it counted
-  each taken word once. A frame given away right after one of the top VC's own frames
-  therefore passes the model's check. In the small build the former double count is
-  caught by the judge of ``qos_top_priority``, which judges the winner whenever the top VC
-  has a word ready, and by ``qos_share_random``, but not by the model. The limits of the
-  check are in :doc:`verification`, section Scheduler model and tests.
 - The ``sdl_mac`` unit testbench's cycle model was written with the RTL at hand, so it is
   not an independent model in the sense of the verification plan. The top-level arbiter
   model is independent.

@@ -1363,13 +1363,15 @@ early end.
 
 The data available and the credit are given as two bounds. The upper bound uses every
 accepted word and every FCT decoded on the far wire up to the state cycle less the cable
-delay. The lower bound also subtracts the words of frames of the VC that ended in the last
-24 cycles (the MAC holds a taken frame's length until it is reported), and 64 words more
-after a frame that a slot boundary may have cut. Its credit counts only the FCTs up to the
-far D frame named by the latest ACK or NACK on the end's own wire. The far wire monitor
-records its credit count at every new D number, and the end's receiver has taken every
-far frame up to the number that it acknowledges, while an FCT after it may still be lost
-on the line and arrive only with the far end's resend.
+delay. Every earlier frame is already counted in the payload words sent, and the MAC holds
+only the words that it granted and has not yet taken, so the lower bound on the data
+subtracts nothing more, except 64 words in the 24 cycles after the END of a frame of the
+VC that a slot boundary may have cut, whose refund is still outstanding. The lower bound
+on credit counts only the FCTs up to the far D frame named by the latest ACK or NACK on
+the end's own wire. The far wire monitor records its credit count at every new D number,
+and the end's receiver has taken every far frame up to the number that it acknowledges,
+while an FCT after it may still be lost on the line and arrive only with the far end's
+resend.
 A slot is allowed surely when the mask allows the VC from one cycle before the state cycle
 to one after (three with the internal timer, whose phase after a period write is known only
 to that tolerance), and possibly when it allows it in any of those cycles.
@@ -1676,6 +1678,15 @@ and on the present one, each with its seed from the list.
      - passed
      - passed
 
+The column for that RTL was taken with the model's former lower bound on the data, which
+also took off the VC's frames that ended in the last 24 cycles. With the bound given above
+the model itself rejects frames on that RTL in ``qos_priority``, ``qos_flags``,
+``qos_top_priority`` and ``qos_share_random`` of the small build and in ``qos_priority``,
+``qos_priority_tick``, ``qos_flags`` and ``qos_top_priority`` of the large build (125
+faults in 268 checked frames in ``qos_top_priority`` 90 of the small build). On the
+present RTL with that bound, ``dv/run_tests.sh`` passed 64 of 64 runs of
+``dv/tests/cases/small.list`` and 114 of 114 of ``dv/tests/cases/large.list``.
+
 Results
 ~~~~~~~
 
@@ -1739,12 +1750,6 @@ Limits of the check
   a time, so a larger pile-up cannot be forced from the ports.
 - The share is judged in payload words. With saturated VCs every frame carries 64 words,
   so the frame counts give the same shares.
-- The lower bound on words ready also takes off the words of the VC's frames that ended
-  in the last 24 cycles, which the MAC held twice before it counted each taken word once.
-  The present MAC holds only words not yet taken, so the bound is lower than it needs to
-  be and a frame given away right after one of the top VC's own frames passes the check.
-  On the RTL before that change the model found no fault in ``qos_top_priority`` 90 of
-  the small build (268 frames checked), while the test's own judge found 119 frames lost.
 - Around retry episodes, resets and lane loss the check is weaker or skips frames, by the
   rules above. After a peer reset only priority levels are checked.
 

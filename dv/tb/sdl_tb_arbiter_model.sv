@@ -648,8 +648,9 @@ module sdl_tb_arbiter_model #(
     return entire ? all : any;
   endfunction
 
-  // Words of recent frames on a VC may still be held by the MAC, and a frame that may have
-  // been cut has its refund outstanding.
+  // Every earlier frame is counted in sent_epoch, and the MAC holds only the words that it
+  // granted and has not yet taken. A frame that may have been cut still has its refund
+  // outstanding, so up to a frame's words of its VC stay held after its END.
   function automatic void find_held();
     foreach (held[v]) begin
       held[v] = 0;
@@ -657,7 +658,6 @@ module sdl_tb_arbiter_model #(
     end
     for (int i = frames.size() - 1; i >= int'(epoch_frame); i--) begin
       if (frames[i].finish + 24 < cycle) break;
-      held[frames[i].vc] += frames[i].words;
       if (frames[i].cut_possible) recent_cut[frames[i].vc] = 1;
     end
     foreach (held[v]) if (recent_cut[v]) held[v] += MAX_FRAME_WORDS;
