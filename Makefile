@@ -23,7 +23,7 @@ TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-initial unique --x-assign unique -O2 -fno-gate -j $(JOBS) \
             $(addprefix -MAKEFLAGS ,$(TB_CXX_OPT)) -CFLAGS -fno-var-tracking-assignments
 
-.PHONY: all lint lint-table elab test tbs test-top test-large test-lane test-dll test-mac regress mutants mutants-ci \
+.PHONY: all lint lint-table elab test test-lists tbs test-top test-large test-lane test-dll test-mac regress mutants mutants-ci \
         model clean
 
 all: lint elab test
@@ -102,10 +102,33 @@ endef
 
 RUN_TESTS := bash dv/run_tests.sh
 
-test: test-lane test-dll test-mac test-top test-large
+# LIST SUITES
+# coverage folder and time limit, simulator, list, log folder, known failures
+SUITE_top_large := COVERAGE_DIR=$(COV_DIR)/data/top_large TEST_TIME_LIMIT=1200 $(BUILD)/tb_large/Vsdl_tb_top \
+  dv/tests/cases/large.list $(BUILD)/tb_large dv/tests/cases/known_fail_large.list
+SUITE_top_small := COVERAGE_DIR=$(COV_DIR)/data/top_small $(BUILD)/tb_small/Vsdl_tb_top \
+  dv/tests/cases/small.list $(BUILD)/tb_small dv/tests/cases/known_fail.list
+SUITE_dll_small := COVERAGE_DIR=$(COV_DIR)/data/dll_small $(BUILD)/tb_dll_small/Vtb_sdl_dll \
+  dv/unit/dll/dll.list $(BUILD)/tb_dll_small dv/unit/dll/known_fail.list
+SUITE_dll_large := COVERAGE_DIR=$(COV_DIR)/data/dll_large $(BUILD)/tb_dll_large/Vtb_sdl_dll \
+  dv/unit/dll/dll.list $(BUILD)/tb_dll_large dv/unit/dll/known_fail.list
+SUITE_mac_small := COVERAGE_DIR=$(COV_DIR)/data/mac_small $(BUILD)/tb_mac_small/Vtb_sdl_mac \
+  dv/unit/mac/mac.list $(BUILD)/tb_mac_small dv/unit/mac/known_fail.list
+SUITE_mac_large := COVERAGE_DIR=$(COV_DIR)/data/mac_large $(BUILD)/tb_mac_large/Vtb_sdl_mac \
+  dv/unit/mac/mac.list $(BUILD)/tb_mac_large dv/unit/mac/known_fail.list
 
-# the longest top-level tests, started first
-LONG_TESTS := qos_share qos_share_100m retry_target lane_ppm
+# Every list of make test runs from one pool of jobs, so that no list waits for the
+# longest test of the list before it. The lane testbenches run on their own, ahead of it.
+test: test-lane test-lists
+
+test-lists: $(BUILD)/tb_large/Vsdl_tb_top $(BUILD)/tb_small/Vsdl_tb_top \
+            $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll \
+            $(BUILD)/tb_mac_small/Vtb_sdl_mac $(BUILD)/tb_mac_large/Vtb_sdl_mac
+	TEST_FIRST="$(LONG_TESTS)" $(RUN_TESTS) $(SUITE_top_large) -- $(SUITE_top_small) -- \
+	  $(SUITE_dll_small) -- $(SUITE_dll_large) -- $(SUITE_mac_small) -- $(SUITE_mac_large)
+
+# the longest tests, started first in this order
+LONG_TESTS := qos_share_random qos_share qos_share_100m retry_target lane_ppm
 
 # the testbench binaries, which build side by side with make -j tbs, longest first
 tbs: $(BUILD)/tb_large/Vsdl_tb_top $(BUILD)/tb_small/Vsdl_tb_top $(BUILD)/tb_lane/Vtb_sdl_lane $(BUILD)/tb_mlane_rx/Vtb_sdl_mlane_rx \
@@ -116,16 +139,13 @@ $(BUILD)/tb_small/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv 
 	$(call tb_build,$(BUILD)/tb_small,Vsdl_tb_top,-F $(TB_F) -GBUILD_SMALL=1 --top-module sdl_tb_top)
 
 test-top: $(BUILD)/tb_small/Vsdl_tb_top
-	COVERAGE_DIR=$(COV_DIR)/data/top_small TEST_FIRST="$(LONG_TESTS)" $(RUN_TESTS) $(BUILD)/tb_small/Vsdl_tb_top \
-	  dv/tests/cases/small.list $(BUILD)/tb_small dv/tests/cases/known_fail.list
+	TEST_FIRST="$(LONG_TESTS)" $(RUN_TESTS) $(SUITE_top_small)
 
 $(BUILD)/tb_large/Vsdl_tb_top: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tests/*.svh dv/tb.f dv/coverage/testbench.vlt)
 	$(call tb_build,$(BUILD)/tb_large,Vsdl_tb_top,-F $(TB_F) -GBUILD_SMALL=0 --top-module sdl_tb_top)
 
 test-large: $(BUILD)/tb_large/Vsdl_tb_top
-	COVERAGE_DIR=$(COV_DIR)/data/top_large TEST_TIME_LIMIT=1200 TEST_FIRST="$(LONG_TESTS)" \
-	  $(RUN_TESTS) $(BUILD)/tb_large/Vsdl_tb_top dv/tests/cases/large.list $(BUILD)/tb_large \
-	  dv/tests/cases/known_fail_large.list
+	TEST_FIRST="$(LONG_TESTS)" $(RUN_TESTS) $(SUITE_top_large)
 
 $(BUILD)/tb_lane/Vtb_sdl_lane: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/lane/* dv/coverage/testbench.vlt)
 	$(call tb_build,$(BUILD)/tb_lane,Vtb_sdl_lane,-F $(LANE_TB_F) --top-module tb_sdl_lane)
@@ -150,10 +170,7 @@ $(BUILD)/tb_dll_%/Vtb_sdl_dll: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/dll
 	$(call tb_build,$(BUILD)/tb_dll_$*,Vtb_sdl_dll,-F $(DLL_TB_F) -GLARGE=$(if $(filter large,$*),1,0) --top-module tb_sdl_dll)
 
 test-dll: $(BUILD)/tb_dll_small/Vtb_sdl_dll $(BUILD)/tb_dll_large/Vtb_sdl_dll
-	COVERAGE_DIR=$(COV_DIR)/data/dll_small $(RUN_TESTS) $(BUILD)/tb_dll_small/Vtb_sdl_dll \
-	  dv/unit/dll/dll.list $(BUILD)/tb_dll_small dv/unit/dll/known_fail.list
-	COVERAGE_DIR=$(COV_DIR)/data/dll_large $(RUN_TESTS) $(BUILD)/tb_dll_large/Vtb_sdl_dll \
-	  dv/unit/dll/dll.list $(BUILD)/tb_dll_large dv/unit/dll/known_fail.list
+	$(RUN_TESTS) $(SUITE_dll_small) -- $(SUITE_dll_large)
 
 MAC_TB_F := dv/unit/mac/mac_tb.f
 
@@ -161,10 +178,7 @@ $(BUILD)/tb_mac_%/Vtb_sdl_mac: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/unit/mac
 	$(call tb_build,$(BUILD)/tb_mac_$*,Vtb_sdl_mac,-F $(MAC_TB_F) -GLARGE=$(if $(filter large,$*),1,0) --top-module tb_sdl_mac)
 
 test-mac: $(BUILD)/tb_mac_small/Vtb_sdl_mac $(BUILD)/tb_mac_large/Vtb_sdl_mac
-	COVERAGE_DIR=$(COV_DIR)/data/mac_small $(RUN_TESTS) $(BUILD)/tb_mac_small/Vtb_sdl_mac \
-	  dv/unit/mac/mac.list $(BUILD)/tb_mac_small dv/unit/mac/known_fail.list
-	COVERAGE_DIR=$(COV_DIR)/data/mac_large $(RUN_TESTS) $(BUILD)/tb_mac_large/Vtb_sdl_mac \
-	  dv/unit/mac/mac.list $(BUILD)/tb_mac_large dv/unit/mac/known_fail.list
+	$(RUN_TESTS) $(SUITE_mac_small) -- $(SUITE_mac_large)
 
 # REGRESSION (outside CI)
 # Every seed of the random tests that make test runs with fewer seeds, on the testbenches
