@@ -71,7 +71,9 @@ TB_BUILD_FLAGS := $(TB_FLAGS) $(COV_FLAGS)
 # C++ coroutines of up to about 100,000 lines in the top-level and the data link
 # testbenches. gcc took over seven minutes on the longest at -O1 and 43 s at -O0, and 14
 # minutes on one of 59,000 lines, so every file with a coroutine over 10,000 lines is
-# compiled at -O0. The test code mostly waits on the design. Every generated file is
+# compiled at -O0, with the precompiled header of the -O0 run-once code, which saves the
+# 2 s that each file would take to read the model headers. The test code mostly waits on
+# the design. Every generated file is
 # compiled on its own (--output-groups 0), so that a coroutine does not share a unit with
 # design code, and the compile joins the job slots of the calling make.
 TB_CC_FLAGS := $(subst --binary,--cc --exe --main,$(TB_BUILD_FLAGS)) --output-groups 0
@@ -92,8 +94,8 @@ define tb_build
 	  /^}$$/ && start { if (FNR - start > 10000) long[FILENAME] = 1; start = 0 } \
 	  END { for (file in long) print file }' $(2)___024root__*.cpp); \
 	  { for file in $$tasks; do \
-	    printf '%s: override private OPT_FAST := -O0\n%s: override private VK_PCH_I_FAST :=\n' \
-	      $${file%.cpp}.o $${file%.cpp}.o; \
+	    printf '%s: override private OPT_FAST := -O0\n%s: override private VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)\n%s: $$(VK_PCH_H).slow.gch\n' \
+	      $${file%.cpp}.o $${file%.cpp}.o $${file%.cpp}.o; \
 	  done; \
 	  echo '$$(VK_GLOBAL_OBJS): override OBJCACHE := $(TB_CACHE)'; } \
 	  | CCACHE_DIR=$(TB_CACHE_DIR) $(MAKE) --no-print-directory -f $(2).mk -f - $(TB_CXX_OPT) $(2) >> build.log 2>&1 \

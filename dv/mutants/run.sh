@@ -136,7 +136,8 @@ build_from_ci() {
   # COMPILE
   {
     echo "${changed[*]}" | tr ' ' '\n' | grep '\.cpp$' | sed 's/\.cpp$/.o/' | while read -r name; do
-      printf '%s: override private OPT_FAST := -O0\n%s: override private VK_PCH_I_FAST :=\n' "$name" "$name"
+      printf '%s: override private OPT_FAST := -O0\n%s: override private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n%s: $(VK_PCH_H).slow.gch\n' \
+        "$name" "$name" "$name"
     done
   } > "$dir/$mdir/changed.mk"
   if [ $header = 1 ]; then
