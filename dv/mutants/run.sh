@@ -79,6 +79,27 @@ ci_binary() {
   esac
 }
 
+# The list that make test runs on the CI binary of a test kind.
+ci_list() {
+  case "$1" in
+    dll_small | dll_large) echo dv/unit/dll/dll.list ;;
+    mac_small | mac_large) echo dv/unit/mac/mac.list ;;
+    top_small) echo dv/tests/cases/small.list ;;
+    top_large) echo dv/tests/cases/large.list ;;
+    *) return 1 ;;
+  esac
+}
+
+# A test that make test passed on the CI binary after it was built, from a list line
+# without plusargs, is the base run already, so it is not run again.
+passed_in_ci() {
+  local kind=$1 name=$2 seed=$3 binary=$4 list verdict
+  list=$(ci_list "$kind") || return 1
+  verdict="$(dirname "$binary")/${name}_${seed}.verdict"
+  [ "$verdict" -nt "$binary" ] && [ "$verdict" -nt "$list" ] && [[ "$(cat "$verdict")" == PASS* ]] &&
+    awk -v n="$name" -v s="$seed" '$1 == n && $2 == s && NF == 2 { f = 1 } END { exit !f }' "$list"
+}
+
 # Unit testbenches without a test name run every case and count failures.
 runs_all_cases() {
   [ "$1" = lane ] || [ "$1" = mlane_rx ]
@@ -101,24 +122,26 @@ build_copy() {
 # -O0. The test then runs on the -O1 objects of make tbs for the rest of the model. A fault
 # that changes a header, like a patch that adds registers, recompiles every file at -O0.
 build_from_ci() {
-  local dir=$1 kind=$2 build_jobs=${3:-1} top tb_f params binary mdir model file name
+  local dir=$1 kind=$2 build_jobs=${3:-1} top tb_f params binary mdir copy model file name
   local header=0 changed=()
   testbench "$kind" || return 2
   binary=$(ci_binary "$kind")
   mdir=$(dirname "$binary")
   model=$(basename "$binary")
+  # A CI folder given as an absolute path goes below the copy too, never onto itself.
+  copy="$dir/${mdir#/}"
   if [ ! -x "$binary" ]; then
     echo "no CI binary $binary" > "$dir/build.log"
     return 1
   fi
   ln -sfn "$out/dv" "$dir/dv"
-  mkdir -p "$dir/$mdir"
+  mkdir -p "$copy"
   # shellcheck disable=SC2086
-  (cd "$dir" && "$verilator" $cc_flags -Mdir "$mdir" -F rtl/sdl.f -F "$tb_f" $params \
+  (cd "$dir" && "$verilator" $cc_flags -Mdir "${mdir#/}" -F rtl/sdl.f -F "$tb_f" $params \
     --top-module "$top" -o "$model") > "$dir/build.log" 2>&1 || return 1
 
   # UNCHANGED FILES
-  for file in "$dir/$mdir"/*; do
+  for file in "$copy"/*; do
     name=${file##*/}
     case "$name" in *__ver.d | *__verFiles.dat) continue ;; esac
     if cmp -s "$file" "$mdir/$name"; then
@@ -130,7 +153,7 @@ build_from_ci() {
   done
   for file in "$mdir"/*.o "$mdir"/*.d "$mdir"/*.gch; do
     case "$file" in *__ver.d) continue ;; esac
-    [ -f "$file" ] && cp -p "$file" "$dir/$mdir/"
+    [ -f "$file" ] && cp -p "$file" "$copy/"
   done
 
   # COMPILE
@@ -139,18 +162,18 @@ build_from_ci() {
       printf '%s: override private OPT_FAST := -O0\n%s: override private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n%s: $(VK_PCH_H).slow.gch\n' \
         "$name" "$name" "$name"
     done
-  } > "$dir/$mdir/changed.mk"
+  } > "$copy/changed.mk"
   if [ $header = 1 ]; then
-    : > "$dir/$mdir/changed.mk"
+    : > "$copy/changed.mk"
     set -- OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
   else
     set -- OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
   fi
   echo "changed: ${changed[*]}" >> "$dir/build.log"
-  (cd "$dir/$mdir" && make --no-print-directory -j "$build_jobs" -f "$model.mk" -f changed.mk \
+  (cd "$copy" && make --no-print-directory -j "$build_jobs" -f "$model.mk" -f changed.mk \
     OBJCACHE= "$@" "$model") >> "$dir/build.log" 2>&1 || return 1
   mkdir -p "$dir/obj"
-  ln -sf "$(cd "$dir/$mdir" && pwd)/$model" "$dir/obj/Vsim"
+  ln -sf "$(cd "$copy" && pwd)/$model" "$dir/obj/Vsim"
 }
 
 # Runs the test of a row in a folder and prints PASS, FAIL, ASSERT or TIME LIMIT.
@@ -208,7 +231,10 @@ base_run() {
   built=$(cat "$out/base/$kind/built" 2> /dev/null || echo "NOT BUILT")
   if [ -n "$tb_build" ]; then
     binary=$(ci_binary "$kind")
-    if [ -x "$binary" ]; then
+    if [ -x "$binary" ] && passed_in_ci "$kind" "$name" "$seed" "$binary"; then
+      result=PASS
+      echo "make test" > "$dir/origin"
+    elif [ -x "$binary" ]; then
       mkdir -p "$dir/obj"
       ln -sf "$(cd "$(dirname "$binary")" && pwd)/$(basename "$binary")" "$dir/obj/Vsim"
       result=$(run_copy "$dir" "$kind" "$name" "$seed" "+verilator+coverage+file+$dir/coverage.dat")
@@ -405,7 +431,11 @@ for kind in "${kinds[@]}"; do
     "$(cat "$out/base/$kind/seconds" 2> /dev/null || echo "?")"
 done
 for test in "${tests[@]}"; do
-  printf 'base\t%s\t%s\t%ss\n' "$test" "$(base_result "$test" result)" "$(base_result "$test" seconds)"
+  if [ "$(base_result "$test" origin)" = "make test" ]; then
+    printf 'base\t%s\t%s\tin make test\n' "$test" "$(base_result "$test" result)"
+  else
+    printf 'base\t%s\t%s\t%ss\n' "$test" "$(base_result "$test" result)" "$(base_result "$test" seconds)"
+  fi
 done
 bad=0
 killed=0
