@@ -2962,27 +2962,30 @@ the same script fills two cores or eight:
 
    * - Step
      - Contents
-   * - ``make lint elab``
+   * - ``make -jN lint elab tbs JOBS=N``
      - Verilator and slang lint of both builds, the control word table against its
-       generator, and the Yosys elaboration checks
-   * - ``make -jN tbs JOBS=N``
-     - the eight testbenches, each built once with line and user coverage of ``rtl/``,
-       the two top-level ones first because they take longest
+       generator, the Yosys elaboration checks, and the eight testbenches, each built once
+       with line and user coverage of ``rtl/``, the two top-level ones first because they
+       take longest
    * - ``make coverage``
      - every list of ``make test`` on those binaries, then the coverage report and its
        thresholds
-   * - ``make synth-ram-check JOBS=N``
-     - the mapped RAM wrappers on the macro models
-   * - ``make formal JOBS=N``
-     - the SymbiYosys proofs, ``N`` at a time, and their simulation twins
-   * - ``make mutants-ci JOBS=N``
-     - the mutant rows of the units in ``MUTANT_CI_UNITS``, each copy compiled from the
-       objects of ``make tbs``
+   * - ``make -jN synth-ram-check formal mutants-ci JOBS=N``
+     - the mapped RAM wrappers on the macro models, the SymbiYosys proofs, ``N`` at a
+       time, and their simulation twins, and the mutant rows of the units in
+       ``MUTANT_CI_UNITS``, each copy compiled from the objects of ``make tbs``
 
-``run_tests.sh``, the proofs and the mutant runner start as many simulations, proofs or
-builds as ``nproc`` reports. The longest top-level tests (``LONG_TESTS`` in the Makefile)
-start first, so that none of them is left running alone at the end of its list. The
-script prints the seconds of each step.
+The first and the last step run targets side by side. Lint and elaboration are serial and
+take about 20 s, and the proofs and the mutant rows each end on a few long jobs, so beside
+each other neither leaves a core idle. The tests run alone, because each has a time limit.
+
+``run_tests.sh`` takes several lists, each with its own coverage folder, time limit and
+known failures, and runs them from one pool of as many jobs as ``nproc`` reports. ``make
+test`` hands it the six lists of the top-level, data link and MAC testbenches at once, so
+no list waits for the longest test of the list before it. The lane testbenches, about 3 s
+in all, run ahead of the pool. The longest tests (``LONG_TESTS`` in the Makefile) start
+first, in the order named, across all lists. The proofs and the mutant runner also start
+as many proofs or builds as ``nproc`` reports. The script prints the seconds of each step.
 
 Every case of the lists runs in CI. The one random test that runs fewer seeds there is
 ``reconnect``, which ``make test`` runs with seed 17 in each build. ``make regress`` runs
@@ -2995,8 +2998,43 @@ to 8 s each in the large one.
 Build and run time
 ~~~~~~~~~~~~~~~~~~
 
-Most of the CI time goes into the C++ compile of the testbenches and into the top-level
-lists. We keep it down in these ways, and none of them removes a test or a check:
+Most of the CI time goes into the C++ compile of the testbenches, the top-level lists and
+the mutant rows on top-level tests. On one core (``taskset -c 7``, ``JOBS=1``,
+``TEST_JOBS=1``, ``MUTANT_JOBS=1``), while block layouts loaded the rest of the machine,
+the RTL and tests of commit ``3d07e27`` took these times:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Time
+     - Parts
+   * - ``make tbs``
+     - 948 s
+     - ``tb_large`` 359 s, of which 45 s to verilate, ``tb_small`` 263 s, the two data
+       link testbenches 93 s and 102 s, ``tb_lane`` 45 s, ``tb_mlane_rx`` 39 s, the two
+       MAC testbenches 20 s and 27 s
+   * - ``make test``
+     - 1,666 s
+     - large top-level list 1,255 s (``qos_share_100m`` 113 s, ``qos_share``
+       110 s, ``retry_target`` 81 s, ``lane_ppm`` 41 s, the other 110 runs 24 s or less
+       each), small top-level list 386 s, data link lists 13 s, MAC lists 10 s, lane
+       testbenches 3 s
+   * - ``make mutants-ci``
+     - 1,621 s
+     - m35 390 s (288 s to build the copy wholly at ``-O0`` and 102 s for
+       ``qos_priority``, which takes 18 s on the CI binary), the other top-level rows 48 s
+       to 104 s each, of which 37 s to verilate a large-build copy, the unit rows 16 s to
+       49 s each
+
+The run of the large list was stopped for 37 s during ``qos_share_100m`` for another
+measurement, and the figures above leave that out. The build folder was given by an
+absolute path, so each mutant copy also
+compiled the five Verilator run-time objects again (about 12 s a row), which a copy in
+the relative ``build`` folder of ``.ci/run`` does not. With ``make formal`` (368 s of
+proofs on one core in the run that `Formal proofs`_ gives) and the lint, the work of ``.ci/run`` is about
+4,200 s of CPU, so two cores cannot finish it in half an hour in any order. We keep it
+down in these ways, and none of them removes a test or a check:
 
 - The APB master drives every transfer from one process. ``access`` hands that process
   the request and waits for it in the same time step, so the bus timing is unchanged.
@@ -3020,7 +3058,21 @@ lists. We keep it down in these ways, and none of them removes a test or a check
   the coroutine at ``-O0`` and no testbench counters, the same as before either change, so
   the test code costs no measurable run time at ``-O0``.
 - The design is compiled at ``-O1`` and code that runs once (constructors, the coverage
-  point table) at ``-O0``. We have not measured ``-O2`` for the design.
+  point table) at ``-O0``. ``-O2`` for the design gave no measurable gain. The small
+  top-level testbench built in 307 s at ``-O2`` against 263 s at ``-O1`` on one core, and
+  two runs each of ``qos_slot_tick`` (seed 43) took 37.1 s and 32.0 s at ``-O2`` against
+  34.4 s and 37.4 s at ``-O1``, and of ``qos_priority`` (seed 41) 10.7 s and 10.0 s
+  against 10.5 s and 11.9 s.
+- A file compiled at ``-O0`` uses the precompiled header of the run-once code, which is
+  built at ``-O0`` with the same flags, in place of the headers of the model. gcc took
+  2.3 s on a 13-line file of the large top-level testbench without it and 0.3 s with it.
+  This applies to the long coroutine files of ``make tbs`` and to the changed files of
+  every mutant copy.
+- Every list of ``make test`` runs from one pool. On one core the small top-level list
+  took 384 s, 135 s of it in ``qos_share_random``, the 51st of its 64 entries. The 50
+  entries before it took 212 s, so on two cores it started after about 106 s and ran
+  alone for about 100 s at the end of the list, by our estimate. It is now the first
+  test of ``LONG_TESTS``.
 - ``/*verilator no_inline_task*/`` on the test tasks, or on the five ``run_*_test``
   tasks, is rejected by Verilator 5.052 (``IMPURE``), because every test task reads
   testbench signals, and ``no_inline`` for a task in a control file is not supported. A
@@ -3038,9 +3090,11 @@ lists. We keep it down in these ways, and none of them removes a test or a check
   The rest of the copy keeps the ``-O1`` objects, so its test runs at about the speed of
   CI, while the old copies compiled wholly at ``-O0`` took 56 s for ``qos_priority``
   (seed 41, small build) against 10 s on the CI binary. The base run of each row's test
-  uses the CI binary, so the runner builds no base copy. A fault that adds a variable
-  changes the model header, so every file is compiled at ``-O0``, as in rows m35 and
-  m36, whose patches add registers. Those rows start first. On one core
+  uses the CI binary, so the runner builds no base copy. When ``make test`` has passed the
+  same test and seed on that binary since it was built, from a list line without
+  plusargs, the runner takes that verdict and does not run the test again. A fault that
+  adds a variable changes the model header, so every file is compiled at ``-O0``, as in
+  rows m35 and m36, whose patches add registers. Those rows start first. On one core
   (``taskset -c 2``) the 30 rows of ``make mutants-ci`` gave the same verdicts this way
   as the run before the change, in 1,816 s.
 
