@@ -38,19 +38,17 @@ are in the README and in :doc:`verification`.
   ``make -j2 gls-small gls-large JOBS=2`` passed on the netlists that ``make synth``
   wrote from the RTL of ``45ae453``, in 14 minutes (:doc:`verification`, section
   Gate-level simulation).
-- ``.ci/run`` took 2,226 s (37 minutes) on two cores, measured on a clean clone of commit
-  ``0591804`` (``taskset -c 0,1``, ``nproc`` 2). That is over the half hour that the
-  requirements aim at. The largest steps are ``make coverage`` (860 s), ``make
-  mutants-ci`` (676 s) and ``make -j2 tbs`` (522 s), see :doc:`verification`, section
-  Continuous integration. What remains is mostly the C++ compile of the testbenches, the
-  large top-level list and the two mutant rows (m35, m36) that compile a whole top-level
-  testbench. The load on the rest of the machine moves the total by minutes. Since then
-  tests were added (``qos_top_priority``, ``qos_share_random``, ``lane_loss_take``,
-  ``nack_mask_change`` and five data link cases) and m36 moved to the ``sdl_mac`` unit
-  testbench. The two-core time was not measured again. The last run, on commit
-  ``1fbe190`` pinned to four cores (``taskset -c 0-3``) while block layouts used the
-  machine, took 997 s (``make coverage`` 448 s, ``make mutants-ci`` 290 s, ``make -j4
-  tbs`` 182 s).
+- ``.ci/run`` does not reach the half hour on two cores that the requirements aim at. Its
+  work on the RTL and tests of ``3d07e27`` is about 4,200 s of CPU, measured target by
+  target on one core (:doc:`verification`, section Continuous integration), so two
+  fully used cores need about 35 minutes. The largest parts are the top-level lists
+  (1,641 s), the mutant rows (1,621 s, m35 alone 390 s) and the eight testbench builds
+  (948 s).
+  The last two-core run, on commit ``0591804`` with fewer tests, took 2,226 s (37
+  minutes). The changes since (one pool for the test lists, the RAM check, proofs and
+  mutants side by side, lint beside the builds, no second base run of a test that
+  ``make test`` passed) mostly take idle time off the cores and save little CPU, and ``.ci/run`` has not been
+  run on two cores with them, because the machine was not free for it.
 
 Not yet tested
 --------------

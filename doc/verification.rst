@@ -3101,6 +3101,11 @@ down in these ways, and none of them removes a test or a check:
 Measured time
 ~~~~~~~~~~~~~
 
+The three-step ``.ci/run`` above, with one pool for the test lists, has not been run on
+two cores, because the machine was not free for it. From the one-core times above we
+expect about 35 minutes. The runs below used the six steps of the older script, one after
+the other.
+
 We ran the whole of ``.ci/run`` on a clean clone of commit ``44820b5`` with an empty home
 folder, pinned to two cores (``taskset -c 0,1``, so ``nproc`` reported 2), while other jobs
 used the other six cores. It passed in 2,437 s (41 minutes), which is over the half hour that the
