@@ -65,7 +65,7 @@ register header in `sw/sdl_lnk_regs.h`.
 ## Running
 
 The test command, which `.ci/run` calls with `N` set to the number of cores (`nproc`), is
-`make lint elab && make -jN tbs JOBS=N && make coverage && make synth-ram-check JOBS=N && make formal JOBS=N && make mutants-ci JOBS=N`.
+`make -jN lint elab tbs JOBS=N && make coverage && make -jN synth-ram-check formal mutants-ci JOBS=N`.
 On four cores `.ci/run` took 17 minutes (997 s on commit 1fbe190, beside block layouts), and on two cores it took 37 minutes on commit 0591804, before the latest tests were added (both measured step by step in `doc/verification.rst`, section Continuous integration).
 
 | Target | What it runs |
