@@ -63,10 +63,12 @@ Not yet tested
   while credit comes back freshly a VC counts as possibly eligible only, because the lower
   bound on credit follows the end's own ACK numbers. An arbiter that decides three cycles
   late is caught in the large build (mutant m35) but passes ``qos_priority`` and
-  ``qos_priority_tick`` in the small build. Since the MAC counts each held word once, eight
-  cycles late in the small build (m36) passes ``qos_priority`` 41 as well, so the top-level
-  arbiter check of the small build catches no late arbiter. m36 is now caught by the
-  ``sdl_mac`` unit test ``top_wins`` 27 of the small build. The limits of the check
+  ``qos_priority_tick`` in the small build. With the arbiter model whose lower bound on
+  words ready takes each frame off once, eight cycles late in the small build (m36, the
+  patch on a copy of the present RTL, testbench built by hand outside the runner) fails
+  ``qos_priority`` 41 with 111 errors and ``qos_priority_tick`` 47 with 103, and passes
+  ``qos_top_priority`` 90. Three cycles late was not tried in the small build with this
+  model. The m36 row names the ``sdl_mac`` unit test ``top_wins`` 27, which also catches it. The limits of the check
   are in :doc:`verification`, section Scheduler model and tests. With
   this model both lists passed in full with coverage in the ``.ci/run`` of commit
   ``c69338c`` (59 runs of the small build's list in ``make test-top`` and 105 of the large
