@@ -107,12 +107,9 @@ Not yet tested
   the arm is never used.
 - Verilator 5.052 does not count an ``if`` arm that ends in ``return`` inside a function,
   so three such ranges are excluded from the coverage figures
-  (``dv/coverage/exclusions.tsv``). The rows name line numbers, and they do not span every
-  such arm. The arm of ``gap_after`` in ``sdl_rtx_out`` (lines 80 and 81), taken for every
-  ACK, NACK or FULL word placed in a beat, and the arms of ``sdl_rrx_seq`` for an
-  old-polarity END (line 86, whose END_REPEAT outcome is covered) and for a duplicate
-  (lines 100 and 101) are counted as not reached in the figures of ``0591804``. The rows
-  have not been corrected, so the figures are slightly low.
+  (``dv/coverage/exclusions.tsv``): the arms of ``gap_after`` in ``sdl_rtx_out`` and of
+  ``end_verdict`` and ``seq_check`` in ``sdl_rrx_seq``. The rows name line numbers, so they
+  must be moved by hand when those functions move.
 - The proofs of the retry path (``retry`` on ``sdl_rtx_frame`` with ``sdl_rtx_retry``,
   ``rrx`` on ``sdl_rrx``, ``make formal``) are bounded at 12 and 15 cycles at 3-bit
   numbers, which reach no wrap (about 24 cycles). At 2-bit numbers ``retry_wrap`` (D
