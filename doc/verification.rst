@@ -2754,10 +2754,10 @@ reachable and were not reached, and each needs a new test:
 - ``sdl_mgmt_counter``: a counter held at its maximum.
 
 The rest are ``if`` arms that end in ``return`` inside a function, which Verilator does not
-count (see `Exclusions`_), and which the exclusion rows do not span: ``gap_after`` in
-``sdl_rtx_out`` at lines 80 and 81, and ``end_verdict`` and ``seq_check`` in
-``sdl_rrx_seq`` at lines 83 and 97 to 98. The rows have not been corrected (see
-:doc:`known_issues`).
+count (see `Exclusions`_), and which the exclusion rows of that run did not span:
+``gap_after`` in ``sdl_rtx_out`` at lines 80 and 81, and ``end_verdict`` and
+``seq_check`` in ``sdl_rrx_seq`` at lines 83 and 97 to 98. The rows now span every such
+arm.
 
 Cost of coverage
 ~~~~~~~~~~~~~~~~
