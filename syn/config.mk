@@ -75,3 +75,12 @@ endif
 ifneq ($(SDL_BLOCK),sdl_rtx)
 export HOLD_SLACK_MARGIN = 30
 endif
+
+# In sdl_vcb the broadcast request registers take the broadcast port's data with the 50 ps
+# minimum of a codec port and bc_take from sdl_rtx, whose maximum arrival leaves about
+# 120 ps. Hold repair at the fast corner also put buffers on the shared D pins, and bc_take
+# then missed setup at the slow corner by 29.9 ps after routing. Hold repair keeps 60 ps of
+# setup slack on every pin it touches.
+ifeq ($(SDL_BLOCK),sdl_vcb)
+export SETUP_SLACK_MARGIN = 60
+endif
