@@ -20,15 +20,12 @@ are in the README and in :doc:`verification`.
   stood in front of a slot start reached 4 (6 in the small build) on ``c69338c``, against
   a worst case of one or two per VC, because the FCT generator cannot be driven that far
   from the ports.
-- Layout with the constraint file of ``f2ba13c`` and the RTL of ``45ae453``
-  (:doc:`implementation`, section Layout): ``sdl_lane``, ``sdl_mlane``, ``sdl_rtx``,
-  ``sdl_rrx``, ``sdl_mac`` and ``sdl_mgmt`` pass ``make pnr``. The one-VC ``sdl_vcb`` misses: every
-  net is routed with no router violation and setup passes at both corners (+102.7 ps and
-  +114.4 ps), but hold at the fast corner is -6.9 ps at the write data of a TX buffer
-  macro, because its run repaired hold to zero. It was not run again with the 30 ps hold
-  margin that ``syn/config.mk`` now sets for it, for lack of time, so no passing layout of
-  ``sdl_vcb`` exists for the present RTL and constraints. ``make pnr-all`` was not run as
-  one command.
+- Layout (:doc:`implementation`, section Layout) passes for all seven blocks on the RTL of
+  ``bb579bc`` with the constraint file of ``fc9eadd``, but the one-VC ``sdl_vcb`` passes
+  with +13.7 ps of slow-corner setup slack only, at the broadcast request registers, after
+  its first run missed setup there by -29.9 ps. Its passing run took synthesis,
+  floorplan and placement from that first run, because the setting that was changed acts
+  from clock tree synthesis on.
 - The unit port budgets add up to one period on every connection between units, but they
   leave out the wire between two blocks and the skew between their clock trees, and the
   assembled codec has not been timed from the routed blocks. The budget table was written
@@ -38,20 +35,14 @@ are in the README and in :doc:`verification`.
   change), so after each RTL change the table must be written again and the blocks laid
   out again.
 - Only one seed of one test runs on a netlist (``traffic_short`` seed 19).
-  ``make -j2 gls-small gls-large JOBS=2`` passed on the netlists that ``make synth``
-  wrote from the RTL of ``45ae453``, in 14 minutes (:doc:`verification`, section
-  Gate-level simulation).
-- ``.ci/run`` does not reach the half hour on two cores that the requirements aim at. Its
-  work on the RTL and tests of ``3d07e27`` is about 4,200 s of CPU, measured target by
-  target on one core (:doc:`verification`, section Continuous integration), so two
-  fully used cores need about 35 minutes. The largest parts are the top-level lists
-  (1,641 s), the mutant rows (1,621 s, m35 alone 390 s) and the eight testbench builds
-  (948 s).
-  The last two-core run, on commit ``0591804`` with fewer tests, took 2,226 s (37
-  minutes). The changes since (one pool for the test lists, the RAM check, proofs and
-  mutants side by side, lint beside the builds, no second base run of a test that
-  ``make test`` passed) mostly take idle time off the cores and save little CPU, and ``.ci/run`` has not been
-  run on two cores with them, because the machine was not free for it.
+  ``make gls-small`` and ``make gls-large`` passed on the netlists that ``make synth``
+  wrote from the RTL of ``bb579bc`` (:doc:`verification`, section Gate-level simulation).
+- ``.ci/run`` took 1,917 s (32 minutes) on two cores, a clean clone of commit ``e32c688``
+  with an empty HOME pinned with ``taskset -c 6,7`` while block layouts ran on the other six
+  cores. That is just over the half hour the requirements aim at. Its work is about
+  3,800 s of CPU (61 minutes user time in that run), so two fully used cores cannot go far
+  below the half hour. The steps took 460 s (lint, elaboration and the testbench builds),
+  776 s (the tests with coverage) and 681 s (RAM check, proofs and mutants).
 
 Not yet tested
 --------------

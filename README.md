@@ -4,17 +4,14 @@ Sadalsuud-LNK is a multi-lane 8b/10b serial link codec with eight virtual channe
 link-level retry and scheduled quality of service. It carries packets at up to 20 Gb/s
 over four 6.25 Gbaud lanes and is written in SystemVerilog for a 312.5 MHz core clock.
 
-This is version 1.0 of the RTL. The requirements' latency, retry, broadcast and QoS targets
-are met in the large build (see Measured results), and the gate-level checks pass on both
-netlists. Layout sign-off is not complete: with a constraint file whose unit port budgets
-add up to one clock period across every unit boundary, six of the seven blocks of the
-layout plan pass `make pnr`, and the one-VC `sdl_vcb` misses fast-corner hold by 6.9 ps in
-its only run with these constraints. `doc/known_issues.rst` lists that miss, what is not
-yet tested and the weaknesses that remain. None of them is a missing feature or a hang.
-The one case it lists in which data can be delivered wrongly needs four bit errors inside
-the type character of one start word, which the frame CRC does not cover. `.ci/run` took
-longer than the half hour the requirements aim at on two cores when it was last measured
-there.
+This is version 1.0. The requirements' latency, retry, broadcast and QoS targets are met
+in the large build (see Measured results), the gate-level checks pass on both netlists,
+and all seven blocks of the layout plan pass `make pnr` with a constraint file whose unit
+port budgets add up to one clock period across every unit boundary. `doc/known_issues.rst`
+lists what is not yet tested and the weaknesses that remain. None of them is a missing
+feature or a hang. The one case it lists in which data can be delivered wrongly needs four
+bit errors inside the type character of one start word, which the frame CRC does not
+cover. `.ci/run` takes just over the half hour that the requirements aim at on two cores.
 
 ```
             +-------------------------------------- sdl_codec ---------------------------------------+
@@ -66,7 +63,7 @@ register header in `sw/sdl_lnk_regs.h`.
 
 The test command, which `.ci/run` calls with `N` set to the number of cores (`nproc`), is
 `make -jN lint elab tbs JOBS=N && make coverage && make -jN synth-ram-check formal mutants-ci JOBS=N`.
-On four cores `.ci/run` took 17 minutes (997 s on commit 1fbe190, beside block layouts), and on two cores it took 37 minutes on commit 0591804, before the latest tests were added (both measured step by step in `doc/verification.rst`, section Continuous integration).
+On two cores `.ci/run` took 32 minutes (1,917 s on commit e32c688, pinned to two cores beside block layouts, measured step by step in `doc/verification.rst`, section Continuous integration).
 
 | Target | What it runs |
 |---|---|
@@ -90,7 +87,7 @@ OpenROAD flow scripts for `make synth`, and rumur for `make model`.
 
 ## Measured results
 
-The targets are the requirements' figures, measured in the large build by the tests of `make test-large` in the `.ci/run` of commit 1fbe190, whose RTL is that of 45ae453. Every test of the list passed.
+The targets are the requirements' figures, measured in the large build by the tests of `make test-large` in the `.ci/run` of commit e32c688, whose RTL is that of bb579bc. Every test of the list passed.
 
 | Figure | Measured | Target | Test |
 |---|---|---|---|
@@ -105,27 +102,28 @@ The targets are the requirements' figures, measured in the large build by the te
 
 | Figure | Large build | Small build | Measured by |
 |---|---|---|---|
-| Standard cells after synthesis | 169,079 | 49,378 | `make synth` |
+| Standard cells after synthesis | 167,971 | 49,409 | `make synth` |
 | Memory macros | 57 | 23 | `make synth` |
-| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1517 ps | +1880 ps | `make synth` |
-| Worst setup slack on `rx_clk` at 3199.68 ps, same conditions | +1977 ps | +2086 ps | `make synth` |
+| Worst setup slack on `clk` at 3200 ps, slow corner, before placement | +1531 ps | +1831 ps | `make synth` |
+| Worst setup slack on `rx_clk` at 3199.68 ps, same conditions | +1995 ps | +2106 ps | `make synth` |
 | Netlist leaves reset from X with every control output known (Icarus, platform cell models) | pass | pass | `make gls` (`gls-x-large`, `gls-x-small`) |
 | Top-level test `traffic_short` seed 19 with both codecs as netlists (Verilator, cells as their Liberty functions) | pass, 6,092 cycles | pass, 5,502 cycles | `make gls` (`gls-test-large`, `gls-test-small`) |
-| Layout of `sdl_lane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 5,663 of 5,663, 0, +141.7 / +173.3 ps, +39.4 / +13.3 ps, pass | | `make pnr` |
-| Layout of `sdl_mlane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 13,509 of 13,509, 0, +180.2 / +343.2 ps, +16.8 / +4.9 ps, pass | | `make pnr` |
-| Layout of `sdl_rtx` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 18,721 of 18,721, 0, +100.1 / +307.1 ps, +81.0 / +21.3 ps, pass | | `make pnr` |
-| Layout of `sdl_rrx` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 8,801 of 8,801, 0, +155.5 / +327.3 ps, +46.7 / +1.9 ps, pass | | `make pnr` |
-| Layout of `sdl_mac` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 23,965 of 23,965, 0, +132.2 / +400.8 ps, +42.2 / +0.2 ps, pass | | `make pnr` |
-| Layout of `sdl_vcb` (one VC, full-size buffers) alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 14,868 of 14,868, 0, +102.7 / +114.4 ps, +35.9 / -6.9 ps, fail | | `make pnr` |
-| Layout of `sdl_mgmt` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 17,676 of 17,676, 0, +155.6 / +338.7 ps, +56.9 / +6.6 ps, pass | | `make pnr` |
+| Layout of `sdl_lane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 5,649 of 5,649, 0, +156.3 / +187.8 ps, +54.8 / +11.7 ps, pass | | `make pnr` |
+| Layout of `sdl_mlane` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 13,971 of 13,971, 0, +160.9 / +328.4 ps, +63.0 / +9.1 ps, pass | | `make pnr` |
+| Layout of `sdl_rtx` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 18,706 of 18,706, 0, +53.0 / +290.5 ps, +81.6 / +27.9 ps, pass | | `make pnr` |
+| Layout of `sdl_rrx` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 9,127 of 9,127, 0, +128.0 / +311.8 ps, +54.4 / +8.2 ps, pass | | `make pnr` |
+| Layout of `sdl_mac` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 23,833 of 23,833, 0, +55.0 / +415.9 ps, +64.5 / +5.4 ps, pass | | `make pnr` |
+| Layout of `sdl_vcb` (one VC, full-size buffers) alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 16,238 of 16,238, 0, +13.7 / +69.5 ps, +75.8 / +22.8 ps, pass | | `make pnr` |
+| Layout of `sdl_mgmt` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 17,678 of 17,678, 0, +146.8 / +334.7 ps, +63.2 / +4.6 ps, pass | | `make pnr` |
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
 `sdl_rrx` input, measured in the same run. The synthesis figures are from `make synth` on
-the RTL of 45ae453. The gate-level figures are from `make gls` on those netlists
-(`make -j2 gls-small gls-large JOBS=2`, 14 minutes). The layouts are from `make pnr` on the RTL of 45ae453 with the constraint file of
-f2ba13c, one block at a time as the layout plan takes them, several side by side on one
-machine. Each block is laid out alone, whole, because each is under 40,000 cells. The
-exception is `sdl_vcb`, which has about 84,000 cells with eight VCs and is laid out with
-one VC and the large build's buffer sizes, set by `syn/config.mk` (see
-`doc/implementation.rst`). `doc/known_issues.rst` lists the
+the RTL of bb579bc, and the gate-level figures from `make gls` on those netlists. The
+layouts are from `make -j3 pnr-all SYN_CORES=2` on the RTL of bb579bc with the constraint
+file of fc9eadd, except `sdl_vcb`, which missed setup by 29.9 ps there and passed in a
+second `make pnr` run with the setup margin for hold repair that `syn/config.mk` now sets,
+resumed from the placement of the first. Each block is laid out alone, whole, because each
+is under 40,000 cells. The exception is `sdl_vcb`, which has about 84,000 cells with eight
+VCs and is laid out with one VC and the large build's buffer sizes, set by
+`syn/config.mk` (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
 failing tests and what is not yet built or tested.
