@@ -21,11 +21,11 @@ are in the README and in :doc:`verification`.
   a worst case of one or two per VC, because the FCT generator cannot be driven that far
   from the ports.
 - Layout (:doc:`implementation`, section Layout) passes for all seven blocks on the RTL of
-  ``bb579bc`` with the constraint file of ``fc9eadd``, but the one-VC ``sdl_vcb`` passes
-  with +13.7 ps of slow-corner setup slack only, at the broadcast request registers, after
-  its first run missed setup there by -29.9 ps. Its passing run took synthesis,
-  floorplan and placement from that first run, because the setting that was changed acts
-  from clock tree synthesis on.
+  ``bb579bc`` with the constraint file of ``fc9eadd``, but the one-VC ``sdl_vcb`` keeps
+  only +19.2 ps of slow-corner setup slack, at the broadcast port's ready register, and
+  passes only with a setup margin for hold repair that was added after its run in ``make
+  pnr-all`` missed setup by -29.9 ps on ``bc_take``. The eight-VC ``sdl_vcb`` of the
+  codec has a larger clock tree and was not laid out.
 - The unit port budgets add up to one period on every connection between units, but they
   leave out the wire between two blocks and the skew between their clock trees, and the
   assembled codec has not been timed from the routed blocks. The budget table was written

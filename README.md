@@ -113,7 +113,7 @@ The targets are the requirements' figures, measured in the large build by the te
 | Layout of `sdl_rtx` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 18,706 of 18,706, 0, +53.0 / +290.5 ps, +81.6 / +27.9 ps, pass | | `make pnr` |
 | Layout of `sdl_rrx` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 9,127 of 9,127, 0, +128.0 / +311.8 ps, +54.4 / +8.2 ps, pass | | `make pnr` |
 | Layout of `sdl_mac` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 23,833 of 23,833, 0, +55.0 / +415.9 ps, +64.5 / +5.4 ps, pass | | `make pnr` |
-| Layout of `sdl_vcb` (one VC, full-size buffers) alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 16,238 of 16,238, 0, +13.7 / +69.5 ps, +75.8 / +22.8 ps, pass | | `make pnr` |
+| Layout of `sdl_vcb` (one VC, full-size buffers) alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 16,326 of 16,326, 0, +19.2 / +71.4 ps, +81.4 / +23.7 ps, pass | | `make pnr` |
 | Layout of `sdl_mgmt` alone: nets routed, router violations, setup and hold slack (slow / fast corner) | 17,678 of 17,678, 0, +146.8 / +334.7 ps, +63.2 / +4.6 ps, pass | | `make pnr` |
 
 The retry round trip is the sum of the two one-way times from an `sdl_rtx` output to the far
@@ -121,8 +121,8 @@ The retry round trip is the sum of the two one-way times from an `sdl_rtx` outpu
 the RTL of bb579bc, and the gate-level figures from `make gls` on those netlists. The
 layouts are from `make -j3 pnr-all SYN_CORES=2` on the RTL of bb579bc with the constraint
 file of fc9eadd, except `sdl_vcb`, which missed setup by 29.9 ps there and passed in a
-second `make pnr` run with the setup margin for hold repair that `syn/config.mk` now sets,
-resumed from the placement of the first. Each block is laid out alone, whole, because each
+second `make pnr` run, from synthesis on a clean clone, with the setup margin for hold
+repair that `syn/config.mk` now sets. Each block is laid out alone, whole, because each
 is under 40,000 cells. The exception is `sdl_vcb`, which has about 84,000 cells with eight
 VCs and is laid out with one VC and the large build's buffer sizes, set by
 `syn/config.mk` (see `doc/implementation.rst`). `doc/known_issues.rst` lists the
