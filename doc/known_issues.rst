@@ -25,7 +25,7 @@ are in the README and in :doc:`verification`.
   only +19.2 ps of slow-corner setup slack, at the broadcast port's ready register, and
   passes only with a setup margin for hold repair that was added after its run in ``make
   pnr-all`` missed setup by -29.9 ps on ``bc_take``. The eight-VC ``sdl_vcb`` of the
-  codec has a larger clock tree and was not laid out.
+  codec, whose clock tree would be larger, was not laid out.
 - The unit port budgets add up to one period on every connection between units, but they
   leave out the wire between two blocks and the skew between their clock trees, and the
   assembled codec has not been timed from the routed blocks. The budget table was written
